@@ -1,0 +1,71 @@
+// =============================================================================
+// mzd_ram_sp.sv : single-port RAM wrapper, one-cycle read latency
+// =============================================================================
+
+module mzd_ram_sp #(
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 256,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
+
+`ifdef MZD_ASAP7_MACROS
+  // ---------------------------------------------------------------------------
+  // ASAP7 macros
+  // ---------------------------------------------------------------------------
+  if (Depth == 256 && Width == 256) begin : g_macro_256x256
+    fakeram7_256x256 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
+  end else if (Depth == 256 && Width == 128) begin : g_macro_256x128
+    fakeram_256x128 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
+  end else begin : g_no_macro
+    $error("mzd_ram_sp: no ASAP7 macro for this shape");
+  end
+`else
+  // ---------------------------------------------------------------------------
+  // Behavioral model
+  // ---------------------------------------------------------------------------
+  logic [Width-1:0] mem_q[Depth];
+  logic [Width-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_i) begin
+      if (we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+  end
+
+  assign rdata_o = rdata_q;
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_addr_known :
+  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}));
+`endif
+
+endmodule
