@@ -425,7 +425,8 @@ module mzd_csr
       ev_overrun_i[c]
     };
 
-    assign error_events = EventsW'(ev_overrun_i[c]) + EventsW'(ev_drop_i[c])
+    // an overrun drops the beat and faults the cell, so it counts twice
+    assign error_events = EventsW'(2 * ev_overrun_i[c]) + EventsW'(ev_drop_i[c])
         + EventsW'(ev_format_i[c]) + EventsW'(ev_pivot_i[c]) + EventsW'(ev_perm_i[c]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

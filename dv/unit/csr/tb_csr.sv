@@ -324,7 +324,7 @@ module tb_csr;
     pulse_events(6);
     read_expect("status set", cell_reg(6, CellStatus), 32'b01001, AxiRespOkay);
     read_expect("served", cell_reg(6, CellServed), 32'd1, AxiRespOkay);
-    read_expect("errors", cell_reg(6, CellErrors), 32'd2, AxiRespOkay);
+    read_expect("errors", cell_reg(6, CellErrors), 32'd3, AxiRespOkay);
     read_expect("irq status", RegIrqStatus, 32'h140, AxiRespOkay);
     check("no irq while masked", !irq);
     write_expect("irq enable", RegIrqEnable, 32'h40, AxiRespOkay);

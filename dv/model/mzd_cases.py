@@ -1,0 +1,372 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mzd_cases.py : stimulus and expected records for named cases
+# =============================================================================
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+import mzd_model as mm
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+FIXTURE = os.path.join(HERE, "..", "tests", "fixtures", "worked_example.json")
+
+# Discrete decisions of the block (order, list membership, pivot flag) must not
+# depend on rounding, so vectors closer than this to a decision are redrawn.
+ORDER_MARGIN = 1e-3
+PRUNE_MARGIN = 0.1
+PIVOT_MARGIN = 0.5
+REDRAW_LIMIT = 200
+BITS_MAX = 32
+
+# =============================================================================
+# Packet builders
+# =============================================================================
+
+
+def lane_word(re, im):
+    return ((int(im) & 0xFFFF) << 16) | (int(re) & 0xFFFF)
+
+
+def lanes_to_beats(words):
+    beats = []
+    for first in range(0, len(words), 8):
+        value = 0
+        for lane, word in enumerate(words[first:first + 8]):
+            value |= word << (32 * lane)
+        beats.append(value)
+    return beats
+
+
+def header_packet(h_re, h_im, count, flags, prior_beats, tag, sigma2_code):
+    nr, nt = h_re.shape
+    head = bytearray(32)
+    head[0] = nt
+    head[1] = nr
+    head[2:4] = count.to_bytes(2, "little")
+    head[4] = flags
+    head[5] = prior_beats
+    head[6:8] = (tag & 0xFFFF).to_bytes(2, "little")
+    head[8:12] = sigma2_code.to_bytes(4, "little")
+    words = [lane_word(h_re[r, t], h_im[r, t]) for t in range(nt) for r in range(nr)]
+    return [int.from_bytes(head, "little")] + lanes_to_beats(words)
+
+
+def vector_packet(y_re, y_im, prior_beats, saved_perm_word, prior_codes):
+    beats = lanes_to_beats([lane_word(y_re[r], y_im[r]) for r in range(len(y_re))])
+    if prior_beats:
+        record = bytearray(32 * prior_beats)
+        record[0:3] = saved_perm_word.to_bytes(3, "little")
+        for k, code in enumerate(prior_codes):
+            if 3 + k < len(record):
+                record[3 + k] = int(code) & 0xFF
+        for i in range(prior_beats):
+            beats.append(int.from_bytes(record[32 * i:32 * i + 32], "little"))
+    return beats
+
+
+# =============================================================================
+# Case container
+# =============================================================================
+
+
+class Cell:
+    def __init__(self, cell, mod, k, order, clip):
+        self.cell = cell
+        self.mod = mod
+        self.k = k
+        self.order = order
+        self.clip = clip
+        self.in_beats = []
+        self.records = []
+        self.llrs = []
+        self.extra = []
+
+    def add_packet(self, beats):
+        for i, beat in enumerate(beats):
+            self.in_beats.append((self.cell, int(i == len(beats) - 1), beat))
+
+    def add_record(self, res, index, tag, nt, b, extra=""):
+        self.records.append(mm.record_bytes(res, index, tag, nt, b))
+        self.llrs.append(res.llr)
+        self.extra.append(extra)
+
+
+def write_case(out, cells, notes):
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, "cfg.txt"), "w") as f:
+        for c in cells:
+            f.write("%d %d %d %d %d %d %d\n" % (c.cell, c.mod, c.k, c.order, c.clip,
+                                                len(c.records), len(c.in_beats)))
+    for c in cells:
+        with open(os.path.join(out, "in_c%d.hex" % c.cell), "w") as f:
+            for dest, last, beat in c.in_beats:
+                f.write("%x %d %064x\n" % (dest, last, beat))
+        with open(os.path.join(out, "exp_c%d.hex" % c.cell), "w") as f:
+            for rec in c.records:
+                nbeats = len(rec) // 16
+                for i in range(nbeats):
+                    value = int.from_bytes(rec[16 * i:16 * i + 16], "little")
+                    f.write("%d %032x\n" % (int(i == nbeats - 1), value))
+        with open(os.path.join(out, "exp_c%d_llr.txt" % c.cell), "w") as f:
+            for llr in c.llrs:
+                row = list(llr) + [0.0] * (BITS_MAX - len(llr))
+                f.write("%d %s\n" % (len(llr), " ".join("%.6f" % v for v in row)))
+        with open(os.path.join(out, "info_c%d.txt" % c.cell), "w") as f:
+            for line in c.extra:
+                f.write(line + "\n")
+    with open(os.path.join(out, "notes.txt"), "w") as f:
+        for line in notes:
+            f.write(line + "\n")
+
+
+# =============================================================================
+# Tile generation
+# =============================================================================
+
+
+def quantized_tile_inputs(h, sigma2):
+    h_re, h_im = mm.quantize_sample(h)
+    s2_code = mm.quantize_sigma2(sigma2)
+    return h_re, h_im, mm.dequantize_sample(h_re, h_im), s2_code, s2_code / 65536.0
+
+
+def margins_ok(res):
+    if res.status:
+        return res.pivot_margin >= PIVOT_MARGIN
+    return (res.order_margin >= ORDER_MARGIN and res.prune_margin >= PRUNE_MARGIN
+            and res.pivot_margin >= PIVOT_MARGIN)
+
+
+def draw_vector(rng, hq, sigma2, sigma2_q, b, k, order, clip, prior_codes=None,
+                saved_perm=None, condition=True):
+    """Redraws bits and noise until the vector is clear of every decision."""
+    nt = hq.shape[1]
+    for _ in range(REDRAW_LIMIT):
+        bits, s = mm.random_symbols(rng, nt, b)
+        y = mm.receive(rng, hq, s, sigma2)
+        y_re, y_im = mm.quantize_sample(y)
+        yq = mm.dequantize_sample(y_re, y_im)
+        res = mm.detect(hq, yq, sigma2_q, b, k, bool(order), clip, prior_codes, saved_perm)
+        if not condition or margins_ok(res):
+            return bits, y_re, y_im, yq, res
+    raise RuntimeError("no vector clear of the decision margins")
+
+
+def smoke_qpsk(rng):
+    cell = Cell(cell=2, mod=0, k=16, order=0, clip=mm.CLIP_RESET)
+    nt, b = 4, 1
+    tiles = []
+    for tile in range(6):
+        nr = int(rng.integers(4, 17))
+        count = int(rng.integers(1, 257)) if tile else 256
+        snr = float(rng.uniform(-4.0, 4.0))
+        sigma2 = mm.sigma2_from_snr(snr)
+        while True:
+            h = mm.rayleigh(rng, nr, nt)
+            h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+            hr = mm.real_channel(hq)
+            if np.min(np.linalg.eigvalsh(hr.T @ hr)) > 0.05:
+                break
+        vectors = [draw_vector(rng, hq, sigma2, s2_q, b, cell.k, cell.order, cell.clip)
+                   for _ in range(count)]
+        tiles.append((nr, count, 0x100 + tile, h_re, h_im, hq, s2_code, s2_q, vectors))
+
+    # first pass
+    for nr, count, tag, h_re, h_im, hq, s2_code, s2_q, vectors in tiles:
+        prior_beats = int(rng.integers(0, 2))
+        cell.add_packet(header_packet(h_re, h_im, count, 0, prior_beats, tag, s2_code))
+        for index, (bits, y_re, y_im, yq, res) in enumerate(vectors):
+            junk = [int(v) for v in rng.integers(-128, 128, size=2 * nt * b)]
+            cell.add_packet(vector_packet(y_re, y_im, prior_beats, 0xFFFFFF, junk))
+            cell.add_record(res, index, tag, nt, b)
+
+    # later pass with priors and the saved order
+    nbits = 2 * nt * b
+    for nr, count, tag, h_re, h_im, hq, s2_code, s2_q, vectors in tiles:
+        prior_beats = int(rng.integers(1, 3))
+        tag2 = tag + 0x1000
+        cell.add_packet(header_packet(h_re, h_im, count, 3, prior_beats, tag2, s2_code))
+        for index, (bits, y_re, y_im, yq, first) in enumerate(vectors):
+            for _ in range(REDRAW_LIMIT):
+                priors = rng.integers(-64, 65, size=nbits)
+                if rng.random() < 0.1:
+                    priors[int(rng.integers(0, nbits))] = int(rng.choice([-128, 127]))
+                res = mm.detect(hq, yq, s2_q, b, cell.k, False, cell.clip, priors, first.perm)
+                if margins_ok(res):
+                    break
+            else:
+                raise RuntimeError("no prior draw clear of the decision margins")
+            cell.add_packet(vector_packet(y_re, y_im, prior_beats, mm.perm_pack(first.perm),
+                                          priors))
+            cell.add_record(res, index, tag2, nt, b)
+    return [cell], []
+
+
+# =============================================================================
+# Worked example of the reference document
+# =============================================================================
+
+SOURCE = ("Iterative Reconfigurable Tree Search Detection of MIMO Systems, "
+          "Section 4, Example 1")
+
+PAPER_H = [["0.0910+0.8047j", "-0.1856-0.2338j", "0.0080-0.3864j", "-0.6999-0.6040j"],
+           ["0.4642-0.4838j", "-0.8578-0.5965j", "-0.4562-0.5987j", "0.9472-0.8495j"],
+           ["0.8258-0.9135j", "-0.9330+0.3520j", "0.5697-0.1742j", "0.2047-0.0848j"],
+           ["-0.3257-0.0516j", "0.6585+1.0525j", "0.1638+0.4688j", "1.0458-0.0462j"]]
+PAPER_Y = ["-0.0672+0.6564j", "-1.1688-0.9705j", "-3.8602-2.2125j", "0.0822-1.6471j"]
+PAPER_R = ["0.6924-0.2594j", "0.2722+0.2224j", "-0.3132-0.4420j", "-0.1043-0.5477j"]
+
+
+def to_complex(value):
+    if isinstance(value, str):
+        return complex(value.replace(" ", "").replace("i", "j"))
+    if isinstance(value, dict):
+        return complex(value.get("re", 0.0), value.get("im", 0.0))
+    if isinstance(value, (list, tuple)):
+        return complex(value[0], value[1])
+    return complex(value)
+
+
+def load_fixture():
+    if not os.path.exists(FIXTURE):
+        os.makedirs(os.path.dirname(FIXTURE), exist_ok=True)
+        pair = lambda z: [to_complex(z).real, to_complex(z).imag]
+        own = {"source": SOURCE,
+               "H": [[pair(z) for z in row] for row in PAPER_H],
+               "y": [pair(z) for z in PAPER_Y],
+               "sigma2": 2.0047,
+               "r": [pair(z) for z in PAPER_R],
+               "order": [3, 1, 2, 4]}
+        with open(FIXTURE, "w") as f:
+            json.dump(own, f, indent=2)
+            f.write("\n")
+    with open(FIXTURE) as f:
+        fix = json.load(f)
+    h = np.array([[to_complex(z) for z in row] for row in fix["H"]])
+    y = np.array([to_complex(z) for z in fix["y"]])
+    r = np.array([to_complex(z) for z in fix["r"]])
+    # misprinted signs, 1-based as in the document
+    for fix_sign in fix.get("sign_corrections", []):
+        part = 1.0 if fix_sign["part"] == "re" else 1j
+        if fix_sign["field"] == "H":
+            row, col = fix_sign["row"] - 1, fix_sign["col"] - 1
+            value = h[row, col]
+            h[row, col] = value - 2 * part * (value.real if part == 1.0 else value.imag)
+        else:
+            index = fix_sign["index"] - 1
+            value = y[index]
+            y[index] = value - 2 * part * (value.real if part == 1.0 else value.imag)
+    order = [int(v) for v in fix["order"]]
+    if min(order) == 1:
+        order = [v - 1 for v in order]
+    return h, y, float(fix["sigma2"]), r, order
+
+
+def worked_example(rng):
+    h, y, sigma2, r_paper, order = load_fixture()
+    nt = h.shape[1]
+    cell = Cell(cell=0, mod=0, k=16, order=1, clip=mm.CLIP_RESET)
+    h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+    y_re, y_im = mm.quantize_sample(y)
+    yq = mm.dequantize_sample(y_re, y_im)
+    res = mm.detect(hq, yq, s2_q, 1, cell.k, True, cell.clip)
+    paper_perm = []
+    for t in order:
+        paper_perm += [t, nt + t]
+    paper_perm += list(range(2 * nt, 8))
+
+    cell.add_packet(header_packet(h_re, h_im, 1, 0, 0, 0x4001, s2_code))
+    cell.add_packet(vector_packet(y_re, y_im, 0, 0, []))
+    cell.add_record(res, 0, 0x4001, nt, 1)
+
+    r_model = res.r[:nt] + 1j * res.r[nt:]
+    notes = ["paper_perm %06x %s" % (mm.perm_pack(paper_perm), paper_perm),
+             "model_perm %06x %s" % (mm.perm_pack(res.perm), res.perm),
+             "model_r %s" % np.round(r_model, 4),
+             "paper_r %s" % np.round(r_paper, 4)]
+    if res.perm != paper_perm:
+        notes.append("mismatch: the fixture's H, y and sigma2 do not give the document's order")
+    return [cell], notes
+
+
+# =============================================================================
+# Accuracy sets
+# =============================================================================
+
+ACCURACY = {
+    "accuracy_qpsk": (1, 16, [4.0], 256),
+    "accuracy_16qam": (2, 16, [8.0, 11.0, 14.0], 256),
+    "accuracy_64qam": (3, 16, [14.0, 17.0, 20.0], 256),
+}
+
+
+def accuracy(rng, name):
+    b, k, snrs, per_snr = ACCURACY[name]
+    nt, nr = 4, 4
+    cell = Cell(cell=1, mod=b - 1, k=k, order=0, clip=mm.CLIP_RESET)
+    tag = 0x2000
+    redrawn = 0
+    for snr in snrs:
+        sigma2 = mm.sigma2_from_snr(snr)
+        left = per_snr
+        while left:
+            count = min(32, left)
+            h = mm.rayleigh(rng, nr, nt)
+            h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+            vectors = [draw_vector(rng, hq, sigma2, s2_q, b, k, 0, cell.clip, condition=False)
+                       for _ in range(count)]
+
+            # Tiles that the default pivot floor would flag are redrawn, because
+            # the figures describe channels the block detects.
+            if any(res.status for *_, res in vectors):
+                redrawn += 1
+                continue
+            cell.add_packet(header_packet(h_re, h_im, count, 0, 0, tag, s2_code))
+            for index, (bits, y_re, y_im, yq, res) in enumerate(vectors):
+                cell.add_packet(vector_packet(y_re, y_im, 0, 0, []))
+                extra = "%.1f %s" % (snr, "".join(str(int(v)) for v in bits))
+                if b == 1:
+                    ref = mm.map_llrs(hq, yq, s2_q, b)
+                    extra += " " + " ".join("%.6f" % v for v in ref)
+                cell.add_record(res, index, tag, nt, b, extra)
+            tag += 1
+            left -= count
+    return [cell], ["tiles redrawn for a pivot below the floor: %d" % redrawn]
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+CASES = {
+    "smoke_qpsk": smoke_qpsk,
+    "worked_example": worked_example,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(mm.SEEDS[args.case])
+    if args.case in CASES:
+        cells, notes = CASES[args.case](rng)
+    elif args.case in ACCURACY:
+        cells, notes = accuracy(rng, args.case)
+    else:
+        sys.exit("unknown case %s" % args.case)
+    write_case(args.out, cells, notes)
+    for line in notes:
+        print(line)
+    print("%s: %d records written to %s" % (args.case, sum(len(c.records) for c in cells),
+                                             args.out))
+
+
+if __name__ == "__main__":
+    main()
