@@ -1,0 +1,28 @@
+# =============================================================================
+# unit.mk : build and run the mzd_sched unit test
+# =============================================================================
+
+BUILD ?= build/unit/sched
+
+SCHED_RTL := rtl/pkg/mzd_pkg.sv \
+             rtl/common/mzd_fifo.sv \
+             rtl/common/mzd_ram_sp.sv \
+             rtl/sched/mzd_sched_rr.sv \
+             rtl/sched/mzd_sched_ctx_ram.sv \
+             rtl/sched/mzd_sched_slots.sv \
+             rtl/sched/mzd_sched_dwrr.sv \
+             rtl/sched/mzd_sched_retire.sv \
+             rtl/sched/mzd_sched_stream.sv \
+             rtl/sched/mzd_sched.sv
+SCHED_TB  := dv/unit/sched/tb_mzd_sched.sv
+
+.PHONY: all run
+all: run
+
+$(BUILD)/obj/Vtb_mzd_sched: $(SCHED_RTL) $(SCHED_TB) dv/unit/sched/tb_mzd_sched_tests.svh
+	mkdir -p $(BUILD)
+	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
+	  -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(BUILD)/obj $(SCHED_RTL) $(SCHED_TB)
+
+run: $(BUILD)/obj/Vtb_mzd_sched
+	$(BUILD)/obj/Vtb_mzd_sched +verilator+rand+reset+2

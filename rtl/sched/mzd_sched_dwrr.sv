@@ -1,0 +1,532 @@
+// =============================================================================
+// mzd_sched_dwrr.sv : DWRR turns, job sizing and job issue
+// =============================================================================
+
+module mzd_sched_dwrr
+  import mzd_pkg::*;
+#(
+    parameter  mzd_pkg::mzd_cfg_t Cfg        = mzd_pkg::MzdCfgDefault,
+    localparam int unsigned       NumCells   = Cfg.num_cells,
+    localparam int unsigned       NumEngines = Cfg.num_engines,
+    localparam int unsigned       EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1,
+    localparam int unsigned       CellIdxW   = (NumCells > 1) ? $clog2(NumCells) : 1,
+    localparam int unsigned       RelBeatsW  = InAddrW + 1,
+    localparam int unsigned       RecBeatsW  = OutAddrW + 1,
+    localparam int unsigned       DeficitW   = 8
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  mzd_cell_cfg_t   [  NumCells-1:0]                cell_cfg_i,
+    input  mzd_cell_state_e [  NumCells-1:0]                cell_state_i,
+    input  logic            [  NumCells-1:0]                cell_reset_i,
+    // ingress counters
+    input  logic            [  NumCells-1:0][VecCountW-1:0] vec_count_i,
+    input  logic            [  NumCells-1:0]                in_stalled_i,
+    // current tile per cell
+    input  logic            [  NumCells-1:0]                cur_ready_i,
+    input  logic            [  NumCells-1:0][ CtxSlotW-1:0] cur_slot_i,
+    input  mzd_tile_meta_t  [  NumCells-1:0]                cur_meta_i,
+    // room for another job
+    input  logic            [  NumCells-1:0]                jobs_full_i,
+    input  logic            [NumEngines-1:0]                engine_space_i,
+    // engines
+    output logic            [NumEngines-1:0]                job_valid_o,
+    output mzd_job_t        [NumEngines-1:0]                job_o,
+    input  logic            [NumEngines-1:0]                job_ready_i,
+    output logic            [NumEngines-1:0]                rd_req_valid_o,
+    output mzd_rd_req_t     [NumEngines-1:0]                rd_req_o,
+    input  logic            [NumEngines-1:0]                rd_req_ready_i,
+    // output ring frees
+    input  logic                                            out_free_valid_i,
+    input  logic            [     CellW-1:0]                out_free_cell_i,
+    input  logic            [ RecBeatsW-1:0]                out_free_beats_i,
+    // dispatch record
+    output logic                                            dispatch_valid_o,
+    output logic            [     CellW-1:0]                dispatch_cell_o,
+    output logic            [EngineIdxW-1:0]                dispatch_engine_o,
+    output logic                                            dispatch_last_o,
+    output logic            [ RelBeatsW-1:0]                dispatch_release_o,
+    output logic            [ RecBeatsW-1:0]                dispatch_rec_o,
+    // job accepted, context stream due
+    output logic                                            accept_valid_o,
+    output logic            [EngineIdxW-1:0]                accept_engine_o,
+    output logic            [     CellW-1:0]                accept_cell_o,
+    output logic            [  CtxSlotW-1:0]                accept_slot_o
+);
+
+  // ===========================================================================
+  // Widths and states
+  // ===========================================================================
+
+  localparam int unsigned RecBeatsMaxW = 2;
+  localparam int unsigned JobRecW = 7;
+  localparam int unsigned NbitsW = 6;
+  localparam int unsigned ThirdMul = 171;
+  localparam int unsigned ThirdShift = 9;
+  localparam int unsigned ThirdW = 16;
+  localparam int unsigned DeficitMax = 4 * QuantumVectors + QuantumVectors - 1;
+  localparam logic [JobVecW-1:0] QuantumVec = JobVecW'(QuantumVectors);
+
+  typedef enum logic [2:0] {
+    TurnIdle,
+    TurnStart,
+    JobLoad,
+    JobSize,
+    JobCheck,
+    JobSelect,
+    JobIssue
+  } turn_state_e;
+
+  turn_state_e                                      turn_state_q;
+  logic           [    CellIdxW-1:0]                turn_cell_q;
+
+  // per-cell accounting
+  logic           [    NumCells-1:0][ DeficitW-1:0] deficit_q;
+  logic           [    NumCells-1:0][VecCountW-1:0] vec_count_q;
+  logic           [    NumCells-1:0][VecCountW-1:0] dispatched_q;
+  logic           [    NumCells-1:0][ TileVecW-1:0] next_index_q;
+  logic           [    NumCells-1:0][  InAddrW-1:0] rd_ptr_q;
+  logic           [    NumCells-1:0][ OutAddrW-1:0] out_ptr_q;
+  logic           [    NumCells-1:0][RingSizeW-1:0] out_used_q;
+  logic           [    NumCells-1:0]                stalled_q;
+
+  // loaded job state
+  // verilator lint_off UNUSEDSIGNAL
+  // weight is read at the turn start and in_base belongs to the ingress
+  mzd_cell_cfg_t                                    load_cfg_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [    CtxSlotW-1:0]                load_slot_q;
+  logic                                             load_ready_q;
+  logic           [   VecCountW-1:0]                load_present_q;
+  logic           [    TileVecW-1:0]                load_index_q;
+  logic           [    DeficitW-1:0]                load_deficit_q;
+  logic                                             load_stalled_q;
+  logic           [     InAddrW-1:0]                load_rd_ptr_q;
+  logic           [    OutAddrW-1:0]                load_out_ptr_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // sigma2 and the reciprocals go to the engine through the context stream
+  mzd_tile_meta_t                                   load_meta_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // sized job
+  logic           [     JobVecW-1:0]                size_q;
+  logic           [RecBeatsMaxW-1:0]                rec_per_vec_q;
+  logic                                             partial_q;
+  logic                                             present_zero_q;
+
+  // checked job
+  mzd_job_t                                         job_q;
+  mzd_rd_req_t                                      rd_q;
+  logic                                             last_q;
+  logic           [   RelBeatsW-1:0]                release_q;
+  logic           [   RecBeatsW-1:0]                rec_q;
+  logic           [     InAddrW-1:0]                rd_next_q;
+  logic           [    OutAddrW-1:0]                out_next_q;
+
+  // issue
+  logic           [  EngineIdxW-1:0]                issue_engine_q;
+  logic                                             job_pend_q;
+  logic                                             rd_pend_q;
+
+  // ===========================================================================
+  // Turn selection
+  // ===========================================================================
+
+  logic           [    NumCells-1:0]                candidate;
+  logic                                             candidate_valid;
+  logic           [    CellIdxW-1:0]                candidate_pick;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      candidate[c] = cell_state_i[c] == CellActive && vec_count_q[c] != dispatched_q[c];
+    end
+  end
+
+  mzd_sched_rr #(
+      .Width(NumCells)
+  ) u_turn_rr (
+      .req_i  (candidate),
+      .last_i (turn_cell_q),
+      .valid_o(candidate_valid),
+      .pick_o (candidate_pick)
+  );
+
+
+  // ===========================================================================
+  // Job sizing
+  // ===========================================================================
+
+  logic [      NbitsW-1:0] nbits;
+  logic [RecBeatsMaxW-1:0] rec_per_vec;
+  logic [     JobVecW-1:0] ring_cap;
+  logic [      ThirdW-1:0] third;
+  logic [    TileVecW-1:0] left;
+  logic [     JobVecW-1:0] left_cap;
+  logic [     JobVecW-1:0] deficit_vec;
+  logic [     JobVecW-1:0] present_cap;
+  logic [     JobVecW-1:0] size_limit;
+  logic [     JobVecW-1:0] size_next;
+
+  always_comb begin
+    nbits = NbitsW'((int'(load_meta_q.hdr.nt_m1) + 1) * 2 * (int'(load_cfg_q.bits_axis_m1) + 1));
+    rec_per_vec = RecBeatsMaxW'((nbits + NbitsW'(23)) >> 4);
+
+    // floor(out ring / record beats), at most one quantum
+    third = ThirdW'(load_cfg_q.out_size[6:0]) * ThirdW'(ThirdMul);
+    unique case (rec_per_vec)
+      2'd1:
+      ring_cap = (load_cfg_q.out_size >= RingSizeW'(32)) ? QuantumVec
+                                                                : JobVecW'(load_cfg_q.out_size);
+      2'd2:
+      ring_cap = (load_cfg_q.out_size >= RingSizeW'(64)) ? QuantumVec
+                                                                : JobVecW'(load_cfg_q.out_size >> 1);
+      default:
+      ring_cap = (load_cfg_q.out_size >= RingSizeW'(96)) ? QuantumVec
+                                                                   : JobVecW'(third >> ThirdShift);
+    endcase
+
+    left = load_meta_q.hdr.count - load_index_q;
+    left_cap = (left >= TileVecW'(QuantumVectors)) ? QuantumVec : JobVecW'(left);
+    deficit_vec = (load_deficit_q >= DeficitW'(QuantumVectors)) ? QuantumVec
+                                                                : JobVecW'(load_deficit_q);
+    present_cap = (load_present_q >= VecCountW'(QuantumVectors)) ? QuantumVec
+                                                                  : JobVecW'(load_present_q);
+
+    size_limit = ring_cap;
+    if (left_cap < size_limit) begin
+      size_limit = left_cap;
+    end
+    if (deficit_vec < size_limit) begin
+      size_limit = deficit_vec;
+    end
+    size_next = (present_cap < size_limit) ? present_cap : size_limit;
+  end
+
+  // ===========================================================================
+  // Job check
+  // ===========================================================================
+
+  logic        [  JobRecW-1:0] job_rec;
+  logic        [ RdBeatsW-1:0] job_rd;
+  logic        [RingSizeW-1:0] out_room;
+  logic                        job_first;
+  logic                        job_last;
+  logic                        eligible;
+  logic        [  InAddrW-1:0] rd_offset;
+  logic        [RingSizeW-1:0] rd_sum;
+  logic        [RingSizeW-1:0] out_sum;
+  mzd_job_t                    job_next;
+  mzd_rd_req_t                 rd_next;
+
+  always_comb begin
+    job_rec = JobRecW'(size_q) * JobRecW'(rec_per_vec_q);
+    job_rd = RdBeatsW'(size_q) * RdBeatsW'(load_meta_q.vec_beats);
+    out_room = load_cfg_q.out_size - out_used_q[turn_cell_q];
+    job_first = load_index_q == '0;
+    job_last = (load_index_q + TileVecW'(size_q)) == load_meta_q.hdr.count;
+
+    eligible = cell_state_i[turn_cell_q] == CellActive && load_ready_q && !jobs_full_i[turn_cell_q]
+               && !present_zero_q && !partial_q && size_q != '0
+               && RingSizeW'(job_rec) <= out_room;
+
+    rd_offset = job_first ? load_meta_q.vec_offset : load_rd_ptr_q;
+    rd_sum = RingSizeW'(rd_offset) + RingSizeW'(job_rd);
+    out_sum = RingSizeW'(load_out_ptr_q) + RingSizeW'(job_rec);
+
+    job_next = '0;
+    job_next.cell_id = CellW'(turn_cell_q);
+    job_next.nt_m1 = load_meta_q.hdr.nt_m1;
+    job_next.nr_m1 = load_meta_q.hdr.nr_m1;
+    job_next.bits_axis_m1 = load_cfg_q.bits_axis_m1;
+    job_next.k = load_cfg_q.k;
+    job_next.order_complex = load_cfg_q.order_complex;
+    job_next.clip = load_cfg_q.clip;
+    job_next.priors = load_meta_q.hdr.priors;
+    job_next.reuse_order = load_meta_q.hdr.reuse_order;
+    job_next.prior_beats = load_meta_q.hdr.prior_beats;
+    job_next.vec_beats = load_meta_q.vec_beats;
+    job_next.vectors = size_q;
+    job_next.first_index = load_index_q[IndexW-1:0];
+    job_next.tag = load_meta_q.hdr.tag;
+    job_next.out_base = load_cfg_q.out_base;
+    job_next.out_size = load_cfg_q.out_size;
+    job_next.out_offset = load_out_ptr_q;
+
+    rd_next = '0;
+    rd_next.cell_id = CellW'(turn_cell_q);
+    rd_next.offset = rd_offset;
+    rd_next.beats = job_rd;
+  end
+
+  // ===========================================================================
+  // Engine choice and issue
+  // ===========================================================================
+
+  logic [NumEngines-1:0] engine_ok;
+  logic                  engine_found;
+  logic [EngineIdxW-1:0] engine_pick;
+  logic                  turn_active;
+  logic                  commit;
+  logic                  job_fire;
+  logic                  rd_fire;
+  logic                  issue_done;
+
+  always_comb begin
+    engine_ok    = job_ready_i & engine_space_i;
+    engine_found = |engine_ok;
+    engine_pick  = '0;
+    for (int e = NumEngines - 1; e >= 0; e--) begin
+      if (engine_ok[e]) begin
+        engine_pick = EngineIdxW'(e);
+      end
+    end
+  end
+
+  assign turn_active = cell_state_i[turn_cell_q] == CellActive;
+  assign commit      = turn_state_q == JobSelect && turn_active && engine_found;
+  assign job_fire    = job_pend_q && job_ready_i[issue_engine_q];
+  assign rd_fire     = rd_pend_q && rd_req_ready_i[issue_engine_q];
+  assign issue_done  = (!job_pend_q || job_fire) && (!rd_pend_q || rd_fire);
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      job_valid_o[e]    = job_pend_q && issue_engine_q == EngineIdxW'(e);
+      rd_req_valid_o[e] = rd_pend_q && issue_engine_q == EngineIdxW'(e);
+      job_o[e]          = job_q;
+      rd_req_o[e]       = rd_q;
+    end
+  end
+
+  assign dispatch_valid_o   = commit;
+  assign dispatch_cell_o    = CellW'(turn_cell_q);
+  assign dispatch_engine_o  = engine_pick;
+  assign dispatch_last_o    = last_q;
+  assign dispatch_release_o = release_q;
+  assign dispatch_rec_o     = rec_q;
+
+  assign accept_valid_o     = job_fire;
+  assign accept_engine_o    = issue_engine_q;
+  assign accept_cell_o      = job_q.cell_id;
+  assign accept_slot_o      = load_slot_q;
+
+  // ===========================================================================
+  // Turn state machine
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_state_q   <= TurnIdle;
+      turn_cell_q    <= CellIdxW'(NumCells - 1);
+      issue_engine_q <= '0;
+      job_pend_q     <= 1'b0;
+      rd_pend_q      <= 1'b0;
+    end else begin
+      unique case (turn_state_q)
+        TurnIdle: begin
+          if (candidate_valid) begin
+            turn_cell_q  <= candidate_pick;
+            turn_state_q <= TurnStart;
+          end
+        end
+        TurnStart: turn_state_q <= JobLoad;
+        JobLoad:   turn_state_q <= JobSize;
+        JobSize:   turn_state_q <= JobCheck;
+        JobCheck:  turn_state_q <= eligible ? JobSelect : TurnIdle;
+        JobSelect: begin
+          if (!turn_active) begin
+            turn_state_q <= TurnIdle;
+          end else if (engine_found) begin
+            issue_engine_q <= engine_pick;
+            job_pend_q     <= 1'b1;
+            rd_pend_q      <= 1'b1;
+            turn_state_q   <= JobIssue;
+          end
+        end
+        JobIssue: begin
+          if (job_fire) begin
+            job_pend_q <= 1'b0;
+          end
+          if (rd_fire) begin
+            rd_pend_q <= 1'b0;
+          end
+          if (issue_done) begin
+            turn_state_q <= JobLoad;
+          end
+        end
+        default:   turn_state_q <= TurnIdle;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Job pipeline registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_cfg_q     <= '0;
+      load_meta_q    <= '0;
+      load_slot_q    <= '0;
+      load_ready_q   <= 1'b0;
+      load_present_q <= '0;
+      load_index_q   <= '0;
+      load_deficit_q <= '0;
+      load_stalled_q <= 1'b0;
+      load_rd_ptr_q  <= '0;
+      load_out_ptr_q <= '0;
+      size_q         <= '0;
+      rec_per_vec_q  <= '0;
+      partial_q      <= 1'b0;
+      present_zero_q <= 1'b0;
+      last_q         <= 1'b0;
+      release_q      <= '0;
+      rec_q          <= '0;
+      rd_next_q      <= '0;
+      out_next_q     <= '0;
+    end else begin
+      if (turn_state_q == JobLoad) begin
+        load_cfg_q     <= cell_cfg_i[turn_cell_q];
+        load_meta_q    <= cur_meta_i[turn_cell_q];
+        load_slot_q    <= cur_slot_i[turn_cell_q];
+        load_ready_q   <= cur_ready_i[turn_cell_q];
+        load_present_q <= vec_count_q[turn_cell_q] - dispatched_q[turn_cell_q];
+        load_index_q   <= next_index_q[turn_cell_q];
+        load_deficit_q <= deficit_q[turn_cell_q];
+        load_stalled_q <= stalled_q[turn_cell_q];
+        load_rd_ptr_q  <= rd_ptr_q[turn_cell_q];
+        load_out_ptr_q <= out_ptr_q[turn_cell_q];
+      end
+
+      if (turn_state_q == JobSize) begin
+        size_q         <= size_next;
+        rec_per_vec_q  <= rec_per_vec;
+        partial_q      <= present_cap < size_limit && !load_stalled_q;
+        present_zero_q <= load_present_q == '0;
+      end
+
+      if (turn_state_q == JobCheck) begin
+        last_q <= job_last;
+        release_q <= RelBeatsW'(job_rd) + (job_first ? RelBeatsW'(load_meta_q.hdr_beats) : '0);
+        rec_q <= RecBeatsW'(job_rec);
+        rd_next_q  <= (rd_sum >= load_cfg_q.in_size) ? InAddrW'(rd_sum - load_cfg_q.in_size)
+                                                      : InAddrW'(rd_sum);
+        out_next_q <= (out_sum >= load_cfg_q.out_size) ? OutAddrW'(out_sum - load_cfg_q.out_size)
+                                                        : OutAddrW'(out_sum);
+      end
+    end
+  end
+
+  // descriptors are datapath only
+  always_ff @(posedge clk_i) begin
+    if (turn_state_q == JobCheck) begin
+      job_q <= job_next;
+      rd_q  <= rd_next;
+    end
+  end
+
+  // ===========================================================================
+  // Per-cell accounting
+  // ===========================================================================
+
+  logic [DeficitW:0] deficit_sum;
+  logic [DeficitW:0] deficit_top;
+
+  always_comb begin
+    deficit_sum = {1'b0, deficit_q[turn_cell_q]} + {cell_cfg_i[turn_cell_q].weight, 5'b0};
+    deficit_top = {1'b0, cell_cfg_i[turn_cell_q].weight, 5'b11111};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q    <= '0;
+      vec_count_q  <= '0;
+      dispatched_q <= '0;
+      next_index_q <= '0;
+      rd_ptr_q     <= '0;
+      out_ptr_q    <= '0;
+      out_used_q   <= '0;
+      stalled_q    <= '0;
+    end else begin
+      vec_count_q <= vec_count_i;
+      stalled_q   <= in_stalled_i;
+
+      for (int unsigned c = 0; c < NumCells; c++) begin
+        if (cell_reset_i[c]) begin
+          deficit_q[c]    <= '0;
+          dispatched_q[c] <= '0;
+          next_index_q[c] <= '0;
+          rd_ptr_q[c]     <= '0;
+          out_ptr_q[c]    <= '0;
+          out_used_q[c]   <= '0;
+        end else begin
+          // deficit
+          if (cell_state_i[c] != CellActive) begin
+            deficit_q[c] <= '0;
+          end else if (turn_cell_q == CellIdxW'(c)) begin
+            if (turn_state_q == TurnStart) begin
+              deficit_q[c] <= DeficitW'((deficit_sum > deficit_top) ? deficit_top : deficit_sum);
+            end else if (turn_state_q == JobCheck && !eligible && present_zero_q) begin
+              deficit_q[c] <= '0;
+            end else if (commit) begin
+              deficit_q[c] <= deficit_q[c] - DeficitW'(size_q);
+            end
+          end
+
+          // vectors, tile index and ring pointers
+          if (commit && turn_cell_q == CellIdxW'(c)) begin
+            dispatched_q[c] <= dispatched_q[c] + VecCountW'(size_q);
+            next_index_q[c] <= last_q ? '0 : next_index_q[c] + TileVecW'(size_q);
+            rd_ptr_q[c]     <= rd_next_q;
+            out_ptr_q[c]    <= out_next_q;
+          end
+
+          // output ring reservation
+          out_used_q[c] <= out_used_q[c]
+              + ((commit && turn_cell_q == CellIdxW'(c)) ? RingSizeW'(rec_q) : '0)
+              - ((out_free_valid_i && out_free_cell_i == CellW'(c)) ? RingSizeW'(out_free_beats_i) : '0);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_pend_q && !job_ready_i[issue_engine_q] |=> job_pend_q && $stable(
+      job_q
+  ));
+
+  a_rd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_pend_q && !rd_req_ready_i[issue_engine_q] |=> rd_pend_q && $stable(
+      rd_q
+  ));
+
+  a_job_size_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |-> size_q != '0 && size_q <= QuantumVec && DeficitW'(size_q) <= deficit_q[turn_cell_q]);
+
+  a_job_fits_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |-> RingSizeW'(rec_q) + out_used_q[turn_cell_q] <= load_cfg_q.out_size);
+
+  a_accept_cell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_fire |-> job_q.cell_id == rd_q.cell_id);
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell_assert
+    a_deficit_capped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) deficit_q[c] <= DeficitW'(DeficitMax));
+  end
+
+  a_free_not_above_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_free_valid_i && cell_state_i[out_free_cell_i[CellIdxW-1:0]] != CellDisabled
+      |-> RingSizeW'(out_free_beats_i) <= out_used_q[out_free_cell_i[CellIdxW-1:0]]);
+`endif
+
+endmodule
