@@ -67,7 +67,7 @@ module mzd_fifo #(
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < CountW'(Depth));
 
   a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

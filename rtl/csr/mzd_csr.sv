@@ -77,13 +77,8 @@ module mzd_csr
                                       + PriorBeatsMax;
   localparam int unsigned OutRingMin = RecBeatsMax;
 
+  // STATUS bits, low to high: OVERRUN, DROP, FORMAT, PIVOT, PERM, DCREDIT_OVF
   localparam int unsigned StatusW = 6;
-  localparam int unsigned StatusOverrun = 0;
-  localparam int unsigned StatusDrop = 1;
-  localparam int unsigned StatusFormat = 2;
-  localparam int unsigned StatusPivot = 3;
-  localparam int unsigned StatusPerm = 4;
-  localparam int unsigned StatusDcreditOvf = 5;
 
   localparam int unsigned IrqW = CellsLimit + 1;
   localparam int unsigned CounterW = 32;

@@ -64,9 +64,7 @@ module mzd_engine #(
       .vec_ready_i     (ord_ready)
   );
 
-  mzd_chol #(
-      .Cfg(Cfg)
-  ) u_chol (
+  mzd_chol u_chol (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pivot_floor_i(pivot_floor_i),
