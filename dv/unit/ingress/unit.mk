@@ -1,0 +1,34 @@
+# =============================================================================
+# unit.mk : build and run the mzd_ingress unit test
+# =============================================================================
+
+BUILD ?= build/unit/ingress
+
+INGRESS_RTL := rtl/pkg/mzd_pkg.sv \
+               rtl/common/mzd_fifo.sv \
+               rtl/common/mzd_ram_sp.sv \
+               rtl/ingress/mzd_ingress_rr.sv \
+               rtl/ingress/mzd_ingress_hdr_decode.sv \
+               rtl/ingress/mzd_ingress_cell.sv \
+               rtl/ingress/mzd_ingress_credit.sv \
+               rtl/ingress/mzd_ingress_banks.sv \
+               rtl/ingress/mzd_ingress_rdport.sv \
+               rtl/ingress/mzd_ingress_header.sv \
+               rtl/ingress/mzd_ingress.sv
+INGRESS_TB  := dv/unit/ingress/tb_mzd_ingress.sv
+INGRESS_BIN := $(BUILD)/obj/Vtb_mzd_ingress
+
+VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \
+                   -x-assign unique -x-initial unique
+
+.PHONY: all run
+all: run
+
+$(INGRESS_BIN): $(INGRESS_RTL) $(INGRESS_TB)
+	mkdir -p $(BUILD)
+	verilator $(VERILATOR_FLAGS) --top-module tb_mzd_ingress -Mdir $(BUILD)/obj \
+	  $(INGRESS_RTL) $(INGRESS_TB) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
+
+run: $(INGRESS_BIN)
+	$(INGRESS_BIN) +verilator+rand+reset+2 > $(BUILD)/run.log 2>&1; \
+	  status=$$?; cat $(BUILD)/run.log; exit $$status
