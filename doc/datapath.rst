@@ -158,7 +158,6 @@ rounded to 2 fractional bits (half away from zero), the prior is subtracted
 and the result saturates to -128 .. 127 LSB. A vector flagged PIVOT or PERM
 has every LLR byte 0.
 
-Implementation sections follow.
 
 2. Tolerances
 =============
@@ -233,3 +232,710 @@ LLR sign agreement                            same vectors              >= 99.5 
 Agreement with exhaustive max-log MAP         QPSK at 4 dB, K = 16,     >= 99 % of hard decisions
                                               256 vectors
 ============================================  ========================  ===========================================
+
+3. Tile Preparation (mzd_prep)
+==============================
+
+
+3.1 Operation
+-------------
+
+Prep takes one tile at a time from the cells that hold both a checked tile header and a free context slot, in the order in which each cell reached that condition. It reserves the slot, reads the header packet and writes the 25 context words of the slot. The work is split over two stages that overlap on consecutive tiles. The front stage reads the header packet, forms the complex Gram matrix and computes 1/sigma^2 and 1/sigma. The back stage factors the regularized matrix, inverts it and writes the slot.
+
+The measured figures at Nr = 16 and Nt = 4 are listed in the following table.
+
+=================================================  ===========
+Figure                                             Value
+=================================================  ===========
+Tiles back to back, cycles per tile                111
+Header request to ctx_done, back to back           198 to 220
+Front stage (9 beats, Gram matrix, handoff)        about 82
+Back stage (scaling, 98-cycle program, 8 words)    about 111
+=================================================  ===========
+
+3.2 Gram matrix
+---------------
+
+The Gram matrix is formed in complex form, C = H^H H, and expanded on output to G = [[Re C, -Im C], [Im C, Re C]]. Two complex multiply-accumulate units of four 16x16 multipliers each process one receive row in four cycles. The first cycle of a row forms the four squared column norms, and the other three form the six products conj(h_i) h_j with i < j. A tile therefore takes 4 Nr cycles plus four cycles of pipeline, independent of Nt. Columns at and above Nt are forced to zero.
+
+The sums are exact. Every product has 22 fractional bits and the 37-bit accumulators cannot overflow for 16 rows of full-scale entries. G is rounded to 16 fractional bits, half away from zero, on each component of C before the expansion, so G is exactly symmetric and its entries are an exact integer function of H. The largest entry is 2^13, well inside the 32-bit format.
+
+3.3 MMSE matrix
+---------------
+
+3.3.1 Method
+~~~~~~~~~~~~
+
+The MMSE matrix is computed from the exact Gram sums, not from the rounded G. The back stage forms the Hermitian matrix M = C + 2 sigma^2 I (4x4), factors it as M = L D L^H and inverts it as W = X^H D^-1 X with X = L^-1. A is the real form of W, which is the inverse of the real form of M, and it is exactly symmetric with the same block structure as G. Layers at and above Nt are padded with an identity block, so one fixed program serves every Nt and the padded entries are written as zero.
+
+The program runs on one complex multiply-accumulate pipeline (four 32x32 multipliers, each split into two stages) and one reciprocal unit. It is a static list schedule of 98 cycles produced by ``mzd_prep_gen.py``, which also writes the seed table. The generator must be run again whenever a pipeline latency in ``mzd_prep_solve.sv`` or ``mzd_prep_recip.sv`` changes.
+
+3.3.2 Formats
+~~~~~~~~~~~~~
+
+M is first scaled by a power of two so that its largest diagonal entry lies in [0.5, 1). The scale is undone on the final products. The internal formats are listed in the following table.
+
+==================  =====  ==========  ==================================================
+Quantity            Width  Fraction    Reason
+==================  =====  ==========  ==================================================
+C accumulators      37     22          exact sum of 32 products
+M (unscaled)        42     22          adds 2 sigma^2 up to 2^17 to the diagonal
+M, U = L D, D       32     30          bounded by the largest diagonal after scaling
+L, X = L^-1         32     18          dimensionless, saturate beyond 2^13
+1/D                 33+6   30 + exp.   mantissa in (1, 2] and a shift
+Y = D^-1 X, W = A   32     20          A format, bounded by 1/(2 sigma^2)
+Accumulator         68     36 to 48    up to 4 products of 64 bits plus the initial value
+==================  =====  ==========  ==================================================
+
+3.3.3 Reciprocals
+~~~~~~~~~~~~~~~~~
+
+Every reciprocal normalizes its input to [0.5, 1), reads a 12-bit seed from a 64-entry table and refines it by Newton steps on a 36x36 multiplier. The pivot reciprocal 1/D uses two steps of x(2 - n x) and takes 10 cycles. The noise reciprocals run on a second unit in the front stage. 1/sigma^2 uses the same two steps. 1/sigma uses three steps of x(3 - q x^2)/2, where q is the normalized input halved when its exponent is odd. Both noise reciprocals are rounded half up to 16 fractional bits and saturate at 0xFFFF_FFFF, which also covers sigma^2 = 0.
+
+3.3.4 Range
+~~~~~~~~~~~
+
+A fits its format for sigma^2 >= 2^-12, because every entry of A is bounded by 1/(2 sigma^2). Below that, or when a pivot is zero (sigma^2 = 0 with a rank-deficient H), the results saturate and never wrap. L and X saturate when the condition number of the scaled matrix exceeds about 2^26.
+
+3.4 Tolerances
+--------------
+
+The unit testbench compares prep with NumPy on the quantized channel. The rules and the measured results are listed in the following table.
+
+==========================  =====================================================  ==========================
+Output                      Rule                                                   Measured
+==========================  =====================================================  ==========================
+H words                     exact, zero beyond the header packet                   exact
+G                           exact (rounding of section 2)                          exact
+A                           max|A| (2^-16 + kappa 2^-18) + 2^-20                   0.31 of the bound
+1/sigma^2, 1/sigma          max(1 LSB, 2^-20 relative), or saturated               0.5 of the bound
+==========================  =====================================================  ==========================
+
+Here kappa is the condition number of G + 2 sigma^2 I. On tiles with kappa below 100 the largest error of A was 1.2e-5 of max|A|, and over all tiles the error never exceeded 6.3e-6 max|A| kappa. The tiles cover Nt 1 to 4, Nr 1 to 16, sigma^2 from 0.001 to 4, nearly collinear columns with kappa up to 1.9e5, entries near full scale and rank-deficient tiles with Nr < Nt.
+
+4. Ordering (mzd_order)
+=======================
+
+
+4.1 Overview
+------------
+
+mzd_order turns each received vector of a job into the matched-filter output
+m, the MMSE estimate r = A m, the per-dimension reliabilities and the tree
+permutation. It holds two job slots. Each slot keeps the job descriptor, the
+H words (context words 1 to 8) and the A rows (words 17 to 24). The Gram rows
+(words 9 to 16) and 1/sigma (word 0) pass through one buffer to mzd_chol as
+the job's Cholesky job, which is accepted before the first vector of the job
+is issued. The ordering follows "Iterative Reconfigurable Tree Search
+Detection of MIMO Systems", Section 4.
+
+A vector is issued when its packet is assembled, its slot holds the whole
+context, its Cholesky job has been accepted, the output ring has a free
+entry and the previous vector was issued at least II cycles earlier, with
+II = max(8, ceil(K * P / 16)) taken from the job. Every stage after issue
+runs on a fixed schedule, so the pipeline never stalls. Backpressure on
+vec_ready_i fills the output ring and stops issue instead.
+
+The following table gives the schedule of one vector, counted from the
+issue cycle.
+
+======================  ==========  ==========================================
+Step                    Cycles      Unit
+======================  ==========  ==========================================
+Matched filter steps    0 to 7      mzd_order_mf, layer s/2, receive half s%2
+Layer t of m ready      8 + 2t      mzd_order_mf
+MMSE columns            8 to 15     mzd_order_mmse, Re m_t then Im m_t
+r ready                 20          mzd_order_mmse
+Reliabilities           21 to 32    mzd_order_slice, one dimension per cycle
+Permutation ready       36          mzd_order_rank, vec_valid_o one cycle later
+======================  ==========  ==========================================
+
+The output ring has 6 entries. An entry is allocated at issue, so at II = 8
+five entries are in flight and one is spare. A slot is released when the
+job's last vector has read its A columns (cycle 20), after which the next
+job and its 25 context words are accepted.
+
+4.2 Matched filter
+------------------
+
+The filter computes m_t = sum over r of conj(H[r][t]) y_r for the four
+layers. Re m_t goes to real dimension t and Im m_t to dimension Nt + t, which
+equals m = Hr' yr. Each cycle handles one layer and eight receive ports with
+32 multipliers (four per complex product), an adder tree of three levels and
+one accumulation over the two halves. The eight H entries of a step are
+entries t*Nr + 8h to t*Nr + 8h + 7 of the layer-major context words. They
+straddle at most two words and are read with a word pair and a lane shift.
+Entries with r >= Nr or t >= Nt are forced to zero, so junk in unused y
+lanes has no effect.
+
+Products are exact (Q4.11 times Q4.11 gives 22 fraction bits). The sum of
+16 complex terms has 37 bits and is rounded half up to MfW/MfFrac (Q15.16),
+which holds any input without saturation because ``|m| < 2^13``. Dimensions at
+and above 2Nt are zero.
+
+4.3 MMSE output
+---------------
+
+r = A m uses one 32 x 32 multiplier per row of A. Column j of A is read while
+m_j is broadcast, in the order Re m_0, Im m_0, Re m_1 and so on, as the
+layers leave the matched filter. Each product is built from four 16-bit
+partial products in one stage and summed in the next, because a full
+32 x 32 multiply does not fit one cycle. The 64-bit product keeps 20
+fraction bits (MmseProdW = 48), eight products accumulate in 51 bits and
+the sum is rounded to r in Q7.16 (RW = 24), saturating at +-128. The
+largest constellation point is 1.15, so the clamp only acts on
+meaningless inputs, and the slicer treats such values as outermost points.
+
+4.4 Slicing and reliabilities
+-----------------------------
+
+For adjacent levels x1 (nearest) and x2 (second nearest),
+``rel = (r - x2)^2 - (r - x1)^2 = 8 a^2 |u - j|``, where ``u = |r| / (2a)`` and j is
+the decision boundary between x1 and x2 in units of the level spacing.
+The boundaries are the integers 0 to P/2 - 1, so j is u rounded to the
+nearest integer and clamped to P/2 - 1. The factor 8 a^2 is common to the
+vector and is dropped, so the unit ranks ``|u - j|`` and needs no squares.
+
+Taking ``|r|`` first makes the reliabilities of r and -r bit-equal, as they are
+in section 1.3. The scale 1/(2a) is a Q3.13 constant per modulation. The
+table gives the constants.
+
+==========  ======  ================  ========
+Modulation  1/(2a)  Constant (Q3.13)  P/2 - 1
+==========  ======  ================  ========
+QPSK        0.7071  5793              0
+16-QAM      1.5811  12953             1
+64-QAM      3.2404  26545             3
+256-QAM     6.5192  53405             7
+==========  ======  ================  ========
+
+u is kept with 16 fraction bits in 27 bits. The eight dimensions share one
+24 x 16 multiplier and are sliced one per cycle, which the interval of
+eight cycles allows.
+
+4.5 Sort
+--------
+
+In real mode the keys are the 2Nt reliabilities. In complex mode the key of
+layer t is min(rel_t, rel_Nt+t). Every pair of keys is compared in one
+stage, where key e ranks ahead of key d if it is greater, or equal with
+e < d. The rank of each key is the count of keys ahead of it, so equal keys
+keep their index order. In real mode dimension d goes to tree level
+rank_d. In complex mode layer t fills levels 2 rank_t (dimension t) and
+2 rank_t + 1 (dimension Nt + t). Levels at and above 2Nt hold the identity.
+
+4.6 Saved permutation
+---------------------
+
+With reuse_order set, prior record bytes 0 to 2 replace the computed
+permutation and are passed on as received. The permutation is valid only if
+each value 0 to 2Nt - 1 appears among entries 0 to 2Nt - 1 and every entry
+i >= 2Nt equals i. Otherwise flags.perm is set. The check covers a
+permutation saved for four layers and replayed on a two-layer tile, which
+is a bijection on 0 to 7 but not on 0 to 3.
+
+4.7 Priors and vector information
+---------------------------------
+
+Prior k is byte 3 + k of the record when priors is set and k < nbits, and
+zero otherwise. Prior beats that the job does not declare read as zero.
+The record offset of vector v is job.out_offset + v * record beats, kept as
+a running offset that subtracts out_size when it passes the end of the
+ring.
+
+4.8 Tolerances
+--------------
+
+The unit test compares against a NumPy model that uses the quantized H and
+y, the context's own A and the rounded m. The tolerances below apply.
+
+=====================  ===================================================
+Quantity               Tolerance
+=====================  ===================================================
+mf                     1 LSB of Q15.16 (the rounding is exact in the model)
+r (internal)           2 LSB of Q7.16 (2^-15)
+Permutation            exact, except keys within 4a * 2^-12 of each other
+Priors, info, flags    exact
+=====================  ===================================================
+
+The truncation of eight products to 20 fraction bits and the final rounding
+bound the r error by 1 LSB. The reliability tolerance covers that error,
+the rounding of 1/(2a) and the truncation of u for ``|r| < 4``.
+
+4.9 Worked example
+------------------
+
+Example 1 of "Iterative Reconfigurable Tree Search Detection of MIMO
+Systems", Section 4, does not reproduce its own MMSE outputs from the H and
+y as printed (the error reaches 0.95 and the complex-mode order comes out
+3, 2, 1, 4). Inverting the sign of Re H[3][1] and of Re y_4 (1-based)
+reproduces all four outputs within 7e-5 in floating point and the order
+3, 1, 2, 4. The fixture holds the figures as printed together with these
+two corrections. With the corrections the unit's r matches the printed
+figures within 11 LSB of Q7.16 (1.7e-4, from the 11-bit inputs), and the
+permutation is [2, 6, 0, 4, 1, 5, 3, 7].
+
+5. Cholesky Factorization (mzd_chol)
+====================================
+
+
+5.1 Function
+------------
+
+mzd_chol takes the permuted Gram matrix of each vector and returns the
+tree-level factor and the unconstrained solution. For a vector with
+n = 2 Nt real dimensions and permutation perm, the unit forms
+G_p[i][j] = G[perm[i]][perm[j]] and m_p[i] = m[perm[i]] for i, j < n and pads
+levels n to 7 with the identity. It factors G_p = L'L with L lower
+triangular, which is the Cholesky factor of the index-reversed matrix, so that
+level 0 depends on its own symbol only ("Iterative Reconfigurable Tree Search
+Detection of MIMO Systems", section 3, equations 9 and 10). The first pivot is
+G_p[n-1][n-1] and the factorization proceeds towards level 0.
+
+The right-hand side m_p is carried as an extra column of the factorization, so
+the back substitution L'z = m_p comes out of the same level steps. The forward
+substitution L s^ = z follows level 0. Every division is a multiplication by
+r_q = 1/sqrt(pivot_q).
+
+The outputs are factor[q][p] = l_qp / sigma (q >= p) and sol[q] = s^_q in
+tree-level order. Rows, columns and entries of levels n and above are zero.
+info, perm, prior and flags.perm pass through unchanged.
+
+5.2 Pipeline
+------------
+
+A vector is accepted every 8 cycles, only at phase 0 of a free-running 3-bit
+phase counter. All 244 products of a vector run on 32 multipliers at fixed
+cycles of a static modulo schedule. The multipliers are listed in the
+following table.
+
+======================  ======  ==========================  =======  ===============
+Lane                    Count   Operation                   Stages   Products/vector
+======================  ======  ==========================  =======  ===============
+Update                  19      c - a*b (26 x 26 bits)      2        140
+Scale                   12      a*r, variable shift         3        88
+Reciprocal square root  1       seed table, Newton step     3        8
+======================  ======  ==========================  =======  ===============
+
+Each multiplier is split into two half-width partial products that are
+summed in the next stage, so no stage holds more than one multiply and one add.
+Every value produced by a lane is held in a register chain that moves one
+position at every slot boundary. The schedule reads each value from the
+position that belongs to its own vector, so values may live longer than 8
+cycles without being overwritten. The single reciprocal square root unit is
+shared by the eight levels, which are 9 cycles apart, so their pivots fall on
+eight different phases.
+
+The schedule, the chain depths and the seed table are constant tables written
+by ``rtl/engine/mzd_chol_gen.py`` into ``mzd_chol_sched_pkg.sv`` and
+``mzd_chol_rsqrt_rom.sv``. The latency from acceptance to the output register
+is 111 cycles.
+
+Downstream backpressure freezes the whole datapath. The stall is raised only
+when a finished vector meets a full output register, and it is computed from
+registers alone, so ``vec_ready_i`` has no combinational path into the
+datapath. Two job slots hold the lower triangle of G and the normalized 1/sigma.
+The oldest slot is freed when the vector with ``info.last`` is accepted,
+because G is read only on acceptance.
+
+5.3 Formats
+-----------
+
+The internal formats are listed in the following table.
+
+===================  ============  ==================================================
+Quantity             Format        Reason
+===================  ============  ==================================================
+Trailing G, m, sums  Q15.20, 36 b  G range with 4 guard bits against update rounding
+l, z, s^             Q9.16, 26 b   abs(l_qp) <= sqrt(G_pp) < 182, G resolution kept
+Normalized pivot     Q2.18, 20 b   M in [1, 4), even exponent
+r mantissa           Q1.19, 20 b   r = mant * 2^-k, k from -10 to 7
+1/sigma              Q1.19, 20 b   normalized once per job, exponent -15 to 16
+Seed table           384 x 40 b    index = floor(128 M), c1 = 1.5 y0, c3 = 0.5 y0^3
+===================  ============  ==================================================
+
+The Newton step from the seed y0 is r = c1 - M c3, one multiply and one
+subtract. The seed is centred so that the step error is symmetric, and the
+relative error of r is below 6.9e-6 (2^-17.1) over [1, 4). Scale results are
+rounded to nearest and saturated to their format. factor saturates at
+FactorW (Q11.12) and sol at SolW (Q7.16).
+
+5.4 Pivot Check
+---------------
+
+Each pivot (Q15.20, in G units) is compared with ``pivot_floor_i`` (unsigned
+Q16.16) extended by 4 fractional bits. A pivot that is zero, negative or below
+the floor sets flags.pivot when its level is below n. The padded levels are
+never checked. A non-positive pivot is replaced by one LSB inside the
+datapath. A vector with flags.pivot or flags.perm set leaves with factor and
+sol all zero.
+
+5.5 Verification
+----------------
+
+The testbench ``dv/unit/chol/tb_chol.sv`` compares the unit with numpy.linalg.
+Expected L comes from ``numpy.linalg.cholesky`` of the index-reversed G_p and
+expected s^ from ``numpy.linalg.solve``, both on the quantized G and m that the
+unit receives. The tolerances assume a relative backward error
+rho = 2^-14 for the fixed-point factorization and use the 2-norm condition
+number kappa of G_p.
+
+================  =================================================================
+Output            Tolerance (output LSBs)
+================  =================================================================
+factor[q][p]      2 + 2^12 * (1/sigma) * rho * kappa * sqrt(norm(G_p))
+sol[q]            2 + 2^16 * rho * kappa * norm(s^) / (1 - rho * kappa)
+flags.pivot       exact when every pivot is farther than 2^-11 norm(G_p) + 2^-8 floor
+                  from the floor, otherwise either value (then zeros are required
+                  if the flag is set)
+================  =================================================================
+
+Numeric checks are made for kappa up to 2000. Rank-deficient matrices must be
+flagged. The tests and their results as run are listed in the following table.
+
+The worst errors are given in factor and sol LSBs.
+
+============  =====================================================  =======  =======  ==========  ==================
+Test          Stimulus                                               Vectors  Flagged  Worst f/s   Result
+============  =====================================================  =======  =======  ==========  ==================
+rayleigh      Nt 1 to 4, every Nr from Nt to 16, reset floor         105      0        7 / 46      pass
+illcond       nearly collinear columns, kappa 100 to 2000            74       0        25 / 1351   pass
+rankdef       equal columns or Nr < Nt, floor 0.25                   81       81       0 / 0       pass
+floor_low     random channels, floor 0.5                             145      8        5 / 10      pass
+floor_mid     random channels, floor 2.0                             146      27       2 / 2       pass
+floor_high    random channels, floor 6.0                             168      84       1 / 2       pass
+backpressure  ready 45 %, input gaps, flags.perm every fifth job     126      0        2 / 4       pass, order kept
+interval      back-to-back vectors over 35 jobs                      96       0        2 / 19      pass, II 8 in, out
+============  =====================================================  =======  =======  ==========  ==================
+
+6. K-Best Search (mzd_tree)
+===========================
+
+
+6.1 Search structure
+--------------------
+
+mzd_tree runs the M-algorithm of "Iterative Reconfigurable Tree Search Detection of
+MIMO Systems" (section on the K-best search) over the eight real dimensions of the
+permuted tree. A coefficient front (mzd_tree_coef) turns the scaled factor L/sigma and
+the unconstrained solution s^ of each vector into per-level residual coefficients. Eight
+level stages (mzd_tree_stage, level q = 0 to 7) follow in a chain. Every stage holds the
+parent list of one vector, 16 metric lanes (mzd_tree_lanes), a batch sorter (mzd_tree_sort) and a merge
+loop (mzd_tree_merge). A level at or above 2Nt runs with one child per parent and a zero
+increment, so the list passes through it unchanged and in order.
+
+A stage starts G parents per cycle and evaluates all P children of each started parent
+in the same batch, on lanes 0 to G*P-1. The number of parents per cycle is
+
+   G = min(16 / P, ceil(K_MAX / 8))
+
+so a batch holds 16 children at 64-QAM and 256-QAM, and fewer at QPSK and 16-QAM, where
+the parent interference sums rather than the lanes set the rate. The batches of a vector
+go through the pipeline below. The merge loop is the only feedback path.
+
+The stage pipeline is given in the following table.
+
+===========  ==============================================================
+Position     Operation
+===========  ==============================================================
+issue        select G parents from the parent list, per-vector constants
+b2           2 l'_qp i_p of every earlier level p, as four gated shifts
+b3           two partial sums of the interference per parent
+b4           residual e per lane: partial sums plus the lane's own term
+b5           magnitude of e rounded to 8 fractional bits, saturation flag
+b6           square of the magnitude (the 16 squarers of the level)
+b7           child cost: parent cost, squared residual and prior term
+b8, b9       rank sort of the batch (pairwise compares, then scatter)
+merge        running K_MAX list merged with the sorted batch
+===========  ==============================================================
+
+After the last batch the merged list goes to the survivor register. The survivor paths
+are rebuilt from the child index when the list moves to the next stage. The parent paths
+of every vector in flight are kept in a three-entry buffer of the stage for that purpose.
+
+6.2 Cost arithmetic
+-------------------
+
+All values are integers, and every right shift floors. The inputs are F_qp =
+factor[q][p] (2^-12 units), Y_p = sol[p] (2^-16 units) and the PAM step A of the
+vector's modulation (2^-16 units). The four steps are 46341, 20724, 10112 and 5026 for
+QPSK, 16-QAM, 64-QAM and 256-QAM. The front computes, for every level q < 2Nt and
+p <= q:
+
+   l'_qp = (F_qp * A + 2^13) >> 14
+
+   B_q   = clamp( sum_p ((F_qp * Y_p + 2^13) >> 14), -2^32, 2^32 )
+
+   C_q   = -(P - 1) * sum_p l'_qp - B_q
+
+Levels at and above 2Nt get l' = 0 and C = 0. The factor entries above the diagonal and
+the rows of those levels are never read.
+
+For a child whose path holds level indices i_0 .. i_q, the residual in 2^-14 units, its
+rounded magnitude and the new cost are::
+
+   e = sum_{p <= q} 2 l'_qp i_p + C_q
+
+   m = (|e| + 2^5) >> 6
+
+   c = min( c_parent + ((m * m) >> 10) + pi, 2^24 - 1 )
+
+and the cost is 2^24 - 1 whenever m >= 2^17. The identity
+e = sum_p l'_qp (2 i_p - P + 1) - B_q shows that e is l (s - s^) in 2^-14 units, with
+s = (2i - P + 1) a. The prior term pi is the sum, over the b bits of the axis, of
+``|L_A| * 32`` for every bit that disagrees with the sign of its prior L_A. Bit j of the
+axis is bit b-1-j of gray(P-1-i), and the axis of level q is found from perm[q] as given
+in the interface description. The cost has 6 fractional bits, so ``32 |L_A|`` is ``2 |L_A|`` in
+LLR units.
+
+6.3 Widths
+----------
+
+The internal widths are listed in the following table.
+
+=================  ==========================  =============================================
+Quantity           Format                      Reason
+=================  ==========================  =============================================
+l'                 signed 26 bits, 2^-14       abs(F) < 2^23 and A < 2^15.5 give abs(l') < 2^24.5
+B                  signed 34 bits, 2^-14       clamp at 2^18 in real units, see below
+C                  signed 34 bits, 2^-14       15 * 8 * 2^10.5 + 2^18 < 2^19 in real units
+e                  signed 36 bits, 2^-14       abs(e) < 2^19 in real units, two spare bits
+m                  unsigned 17 bits, 2^-8      abs(e) >= 2^9 saturates the cost anyway
+m * m              unsigned 34 bits, 2^-16     one 17 x 17 squarer per lane and cycle
+cost               unsigned 24 bits, 2^-6      package format, saturating
+prior term         unsigned 15 bits, 2^-6      4 bits * 128 * 32 at most
+=================  ==========================  =============================================
+
+The sum sum_p l'_qp (2 i_p - P + 1) stays below 15 * 8 * 1449 < 2^17.5 in real units for
+any path. A bias B beyond 2^18 therefore makes abs(e) exceed 2^9 for every child, and
+clamping it there changes no cost. Rounding l' adds at most 64 units of 2^-14 (2^-8) to
+e, the magnitude rounding at most 2^-9 and the final floor at most 2^-6 LLR, which keeps
+the error of one level near 0.02 LLR for a residual of 3, well below the 0.25 step of the
+output LLR.
+
+6.4 Tie rule
+------------
+
+Children are enumerated parent rank ascending, then level index ascending. The child
+index n = rank * P + index follows that order, and lane l of a batch holds child
+base * P + l, where base is the rank of the batch's first parent. The batch sorter orders
+by cost and then by lane, and the merge loop keeps a list entry ahead of a batch entry of
+equal cost because the list holds earlier batches only. The result is the stable order of
+cost over n, which is the rule of the interface. Saturated costs are ordered the same way.
+
+6.5 Interval and flow control
+-----------------------------
+
+A stage issues the ceil(count / G) batches of a vector back to back. It starts the next
+vector after the last batch and no earlier than 3 cycles after the previous start,
+because the per-vector lane constants are copied down the pipeline at most three
+positions apart. A vector therefore takes at most max(8, ceil(K * P / 16)) cycles in
+every stage, and the front takes exactly 8. A level may run ahead of the interval
+whenever a vector needs fewer batches, which absorbs the latency differences between
+vectors of different K or modulation. A stage holds at most three vectors (parent list,
+pipeline and survivor register). A full survivor register stalls the whole stage, which
+is how output backpressure reaches the input.
+
+The intervals measured over back-to-back vectors without backpressure are listed in the
+following table. The mixed stream changes K and modulation at random on every vector,
+among the modes with an interval of 8 cycles. Its excess over 8 cycles per vector is a
+fixed latency difference at the ends of the stream (20 to 26 cycles for 128 to 1000
+vectors), so no cycle is lost at a change of mode.
+
+==========================  ===========  ===========  =========
+Case                        Vectors      Target       Measured
+==========================  ===========  ===========  =========
+K = 16, 64-QAM              64           8            8.00
+K = 16, 256-QAM             64           16           16.00
+K = 16, QPSK                64           8            8.00
+Mixed K and modulation      256          8            8.11
+K = 32, 256-QAM             64           32           32.00
+==========================  ===========  ===========  =========
+
+7. Soft Output and Drain (mzd_llr)
+==================================
+
+
+7.1 Operation
+-------------
+
+mzd_llr turns each final candidate list of an engine into an output record,
+writes the record into the cell's ring of the output buffer and drains the
+rings on the 128-bit AXI4-Stream port. Each engine has its own LLR pipeline
+(mzd_llr_calc). The four banks of the output buffer and their arbitration
+sit in mzd_llr_buffer, and mzd_llr_drain holds the per-cell read state, the
+downstream credits and the output queue. The LLR rule is the max-log
+extrinsic value of "Iterative Reconfigurable Tree Search Detection of MIMO
+Systems", Section 3, equation (13), with the clip value of the same section
+for bits without a counter-hypothesis.
+
+An LLR pipeline accepts one vector every 8 cycles and never stalls inside.
+It takes a vector only when its record queue (3 records) has room for every
+vector already inside the pipeline, so backpressure from the buffer stops
+intake instead of the datapath. The record of a vector is queued 11 cycles
+after the vector is accepted.
+
+7.2 LLR computation
+-------------------
+
+The candidate list is read in 8 groups of Lanes = ceil(K_MAX/8) candidates,
+one group per cycle (4 lanes at K_MAX 32, 2 at the default K_MAX 16).
+Candidates at or above the list count are ignored. The bits are handled in
+tree order (tree level q, label bit j), so a candidate's bits are only the
+Gray labels of its levels. The label of level i is gray(P-1-i), MSB first.
+
+For every tree bit the first candidate, in list order, whose bit differs
+from candidate 0 is the counter-hypothesis. The groups arrive in order and
+the lanes of a group are resolved by priority, so the first match is kept
+and no search over time is needed. For each candidate the pipeline forms the
+rounded half cost difference
+
+  h = (cost_j - cost_0 + 16) >> 5,
+
+which is (cost_j - cost_0)/2 rounded to 2 fractional bits, half away from
+zero, from the cost format with 6 fractional bits. h is clamped to 511,
+which still saturates for either sign after any prior is subtracted.
+
+The extrinsic value of a bit is sgn * h - L_A, with sgn = +1 when the bit of
+candidate 0 is 0 and -1 otherwise. A bit without a counter-hypothesis gets
+sgn * clip, and no prior is subtracted. The result saturates to
+[-128, 127]. A vector with the PIVOT or PERM flag gets all LLR bytes 0.
+
+7.3 De-permutation
+------------------
+
+Output position u (0 to 2Nt-1) holds the I axis of layer u/2 when u is even
+and the Q axis of layer u/2 otherwise, so its real dimension is u/2 or
+Nt + u/2. The tree level of that dimension comes from the inverted
+permutation. Output bit k sits at position k/b, label bit k%b, where b is
+the number of bits per axis. The division is by a constant for each of the
+four modulations, and the modulation selects one of four fixed wirings.
+Bytes from nbits = 2 * Nt * b up to the end of the record are zero.
+
+7.4 Output record
+-----------------
+
+A record is ceil((8 + nbits)/16) beats. Beat i is written to address
+out_base + ((out_offset + i) wrapped in out_size), where the wrap is a
+compare and subtract. The following table gives the record bytes.
+
+=========  =================================================================
+Bytes      Field
+=========  =================================================================
+0 to 2     permutation as used, 24-bit little-endian
+3          status: bit 0 PIVOT, bit 1 PERM
+4          vector index in the tile
+5          bits [1:0] bits per axis - 1, bits [3:2] Nt - 1
+6 to 7     tile tag, little-endian
+8 onward   nbits LLR bytes in output bit order, then zero padding
+=========  =================================================================
+
+job_done_o[e] pulses one cycle after the last beat of a record with the
+job's last flag is written. ev_pivot_o and ev_perm_o pulse for each flagged
+record once it is written. Events of one cell from several engines in the
+same cycle are counted and released one per cycle.
+
+7.5 Output buffer
+-----------------
+
+The buffer holds 1,024 beats in four single-port banks of 256 x 128 bits,
+and bank = address[1:0]. Every cycle the drain may use two banks, one for the
+stream read and one for a head peek (section 6), and these always differ.
+The writers share the remaining banks. Each engine offers the next beat of
+its oldest queued record, and each bank grants one writer round robin.
+
+The drain has priority, so a writer waits only while the drain reads its
+bank. A writer that has waited 6 cycles marks its bank urgent. The drain
+then starts no record and issues no peek on that bank, so the writer is
+granted within the remaining beats of the record in progress. The ring base
+and size of each cell are taken from the records as they are written, since
+every record of a cell carries them and they only change while the cell is
+disabled.
+
+7.6 Drain
+---------
+
+The drain keeps, per cell, a read offset in the ring, the count of committed
+beats and the length of the record at the head. commit_valid_i adds
+commit_beats_i to the cell's count. The head length is decoded from byte 5
+of the record's first beat, which is read by a peek. A cell is eligible when
+it has committed beats, a known head length, downstream credits of at least
+that length, and its head is not on an urgent bank.
+
+Eligible cells take turns record by record, round robin. Selecting a record
+takes its beats from the committed count and from the credit count, moves
+the read offset past the record and clears the head length. The beats of a
+record are read on consecutive cycles into a 4-beat output queue, which
+drives TVALID, TDATA, TDEST and TLAST. After TLAST is accepted,
+out_free_valid_o reports the cell and beats of the record and ev_served_o
+pulses, both one cycle later. drain_busy_o[c] is high from the selection of
+a record of c until its last beat is accepted.
+
+A head length that returns from a peek is used in the same cycle, and the
+record after a one-beat record is peeked in the cycle the one-beat record is
+selected. A single cell therefore sends one-beat records back to back. A
+peek waiting for another cell wins every other cycle, so no cell waits for
+its head length behind a busy neighbour.
+
+out_flush_i[c] clears the read offset, the committed count and the head
+length of the cell. Downstream credits survive a flush. The flush must come
+while drain_busy_o[c] is low and with no commit of the same cell in that
+cycle.
+
+7.7 Downstream credits
+----------------------
+
+dcredit_req_i adds beats to the cell's 16-bit count and saturates at 65535.
+Every grant that would carry the count past 65535 pulses ev_dcredit_ovf_o.
+Grants to a cell id of NUM_CELLS or more are ignored. dcredit_rsp_o.ready is
+high outside reset. dcredit_load_valid_i loads a count, and a grant in the
+same cycle is added to the loaded value. dcredit_count_o shows the counts, which
+are 0 after reset. While rst_ni is low and for one cycle after, tree_ready_o,
+TVALID and the credit ready are low.
+
+7.8 Widths
+----------
+
+The following table gives the internal widths.
+
+=====================  ======  ================================================
+Quantity               Bits    Reason
+=====================  ======  ================================================
+cost_j - cost_0 + 16   25      signed sum of two 24-bit costs and the bias
+h                      9       clamp at 511 saturates after any 8-bit prior
+Signed value sgn * h   10      +-511 and +-clip
+Value minus prior      11      +-511 - (-128 .. 127)
+Read offset            10      ring offset below 1,024
+Committed beats        11      up to a full 1,024-beat ring
+Credit count           16      saturating, as section 7.3 of the interface specification states
+Output queue           4       beats, covers the RAM read in flight
+Record queue           3       records, two in the pipeline and one in writing
+=====================  ======  ================================================
+
+7.9 Verification
+----------------
+
+The unit testbench (dv/unit/llr) feeds candidate lists from a NumPy
+generator to two engines and checks every output beat against records that
+the generator computes with exact fractions. The stimulus covers every
+modulation, Nt 1 to 4, K 1 to K_MAX, random permutations, full-scale priors,
+clipped bits and flagged vectors. The testbench acts as the scheduler: it
+reserves ring space, retires jobs on job_done_o and commits them in each
+cell's order. It runs at K_MAX 32 and K_MAX 16. The following table lists
+the checks.
+
+====================  =========================================================
+Test                  Check
+====================  =========================================================
+llr_records           every beat equals the model record
+llr_order_tlast       per-cell order, TLAST on the last beat, no interleaving
+llr_credits           no record without credits, counts equal the model
+llr_events            job_done, served, pivot, perm and out_free reports
+llr_rate_in           one vector every 8 cycles per engine, both engines
+llr_rate_out          one beat per cycle from a backlog with TREADY high
+llr_round_robin       strict rotation over three backlogged cells
+llr_flush             unsent records dropped, later records sent
+llr_dcredit_sat       load, saturation at 65535 and overflow events
+llr_reset             nothing valid or ready in reset
+====================  =========================================================
+

@@ -1,0 +1,36 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# =============================================================================
+# MZD_ROOT (the repository), MZD_TOP (the block, mzd_top by default) and
+# MZD_FILELIST (rtl/mzd.f by default) come from syn/synth.sh. One config and
+# one SDC serve every block.
+
+MZD_FILELIST              ?= $(MZD_ROOT)/rtl/mzd.f
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(MZD_TOP)
+export DESIGN_NICKNAME     = $(MZD_TOP)
+
+export VERILOG_FILES       = $(shell sed -e '/^\s*\/\//d' -e '/^\s*$$/d' -e 's|^|$(MZD_ROOT)/|' $(MZD_FILELIST))
+export VERILOG_DEFINES     = -DMZD_ASAP7_MACROS
+export SDC_FILE            = $(MZD_ROOT)/syn/mzd.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+
+export CORNERS             = WC BC
+export CORNER              = WC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeram_256x128.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.5
