@@ -18,6 +18,8 @@ import sys
 UNITS = ["ingress", "sched", "prep", "order", "chol", "tree", "llr", "csr"]
 UNIT_DIRS = {"order": "engine", "chol": "engine", "tree": "engine"}
 UNIT_TESTS = {unit: f"unit:{unit}" for unit in UNITS}
+# the default build only, where a unit test covers several builds
+UNIT_TESTS.update({"tree": "unit:tree/run-k16", "llr": "unit:llr/run_k16"})
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -48,8 +50,10 @@ def unit_files(unit):
     folder = os.path.join("rtl", UNIT_DIRS.get(unit, unit))
     names = sorted(os.listdir(folder))
     prefix = f"mzd_{unit}"
-    return [os.path.join(folder, name) for name in names
-            if name.startswith(prefix) and name.endswith(".sv")]
+    paths = [os.path.join(folder, name) for name in names
+             if name.startswith(prefix) and name.endswith(".sv")]
+    # generated constant tables are left out
+    return [path for path in paths if "generated" not in open(path).read(400).lower()]
 
 
 def candidates(unit):
@@ -65,8 +69,12 @@ def candidates(unit):
                     continue
                 if in_assertions or SKIP.match(text) or "rst_ni" in text:
                     continue
+                # operators of an assignment's right side only, outside bit selects
+                assign = re.match(r"^\s*(assign\s+)?[\w\[\]\.:'+\-\s]*?(<=|=)(?!=)", text)
+                start = assign.end() if assign else 0
+                masked = re.sub(r"\[[^\]]*\]", lambda hit: " " * len(hit.group(0)), text)
                 for pattern, replacement in OPERATORS:
-                    match = re.search(pattern, text)
+                    match = re.compile(pattern).search(masked, start)
                     if match:
                         new = text[:match.start()] + replacement + text[match.end():]
                         kind = "control" if CONTROL.search(text) else "datapath"
