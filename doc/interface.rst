@@ -78,12 +78,13 @@ bus is ``tdata[8n+7:8n]``, and multi-byte fields are little-endian.
 ========
 
 ``rst_ni`` is asserted asynchronously and released synchronously inside the
-block. While ``rst_ni`` is low and at the first two rising edges of ``clk_i``
+block. While ``rst_ni`` is low and at the first three rising edges of ``clk_i``
 after it rises, every ready and valid output is low (``in_rsp_o.tready``,
 ``credit_req_o.valid``, ``out_req_o.tvalid``, ``dcredit_rsp_o.ready`` and the
 AXI4-Lite ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid``, ``r_valid``),
 so no port accepts or offers a transfer. The first transfer on any port can
-take place at the third rising edge. A request that the environment holds
+take place at the fourth rising edge, because the release passes through a
+two-stage synchronizer and the ready outputs are registered. A request that the environment holds
 valid across the release of reset is accepted from that edge on and completes
 normally.
 

@@ -10,6 +10,7 @@ fires or the testbench watchdog expires. A build error or a wall-clock time-out
 is no kill and fails the run. A survivor fails the run unless waivers.tsv names
 it with a reason.
 """
+import concurrent.futures
 import os
 import shutil
 import subprocess
@@ -43,6 +44,53 @@ def apply(copy_root, file_name, line_number, old, new):
     return True
 
 
+def run_row(build, row, enabled, waived):
+    identifier, unit, file_name, line_number, kind, old, new, test = row
+    if unit not in enabled:
+        print(f"NOT-RUN {identifier} {unit}: unit tests not yet in CI", flush=True)
+        return "not-run", identifier
+    copy_root = os.path.join(build, identifier)
+    shutil.rmtree(copy_root, ignore_errors=True)
+    os.makedirs(copy_root)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, os.path.join(copy_root, folder),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copy("Makefile", copy_root)
+    if not apply(copy_root, file_name, int(line_number), old, new):
+        print(f"BROKEN {identifier}: line '{old}' not found in {file_name}", flush=True)
+        return "broken", identifier
+    kind_name, target = test.split(":")
+    if kind_name == "unit":
+        unit_name, _, make_target = target.partition("/")
+        command = ["make", "-f", f"dv/unit/{unit_name}/unit.mk", "BUILD=build/unit"]
+        if make_target:
+            command.append(make_target)
+    else:
+        command = ["make", "-f", "dv/tb/tb.mk", "BUILD=build/tb", f"TEST={target}"]
+    log_path = os.path.join(copy_root, "mutant.log")
+    try:
+        with open(log_path, "w") as log:
+            result = subprocess.run(command, cwd=copy_root, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
+    except subprocess.TimeoutExpired:
+        print(f"TIMEOUT {identifier}: no kill, wall-clock limit reached", flush=True)
+        return "broken", identifier
+    with open(log_path, errors="replace") as handle:
+        log_text = handle.read()
+    ran = "PASS" in log_text or any(mark in log_text for mark in KILL_MARKS[:2])
+    if result.returncode != 0 and ran and any(mark in log_text for mark in KILL_MARKS):
+        print(f"KILLED {identifier} {unit} by {test}", flush=True)
+        return "killed", identifier
+    if result.returncode != 0:
+        print(f"BROKEN {identifier}: build error, see {log_path}", flush=True)
+        return "broken", identifier
+    if identifier in waived:
+        print(f"SURVIVED-WAIVED {identifier}: {waived[identifier]}", flush=True)
+        return "waived", identifier
+    print(f"SURVIVED {identifier} {unit}: {file_name}:{line_number} '{new}'", flush=True)
+    return "survived", identifier
+
+
 def main():
     build = os.path.abspath(sys.argv[1] if len(sys.argv) > 1 else "build/mutants")
     os.makedirs(build, exist_ok=True)
@@ -58,56 +106,14 @@ def main():
         for row in read_table(waiver_path):
             waived[row[0]] = row[1]
     rows = read_table(os.path.join("dv", "mutants", "mutants.tsv"))
-    killed = survived = broken = 0
-    failures = []
-    for identifier, unit, file_name, line_number, kind, old, new, test in rows:
-        if unit not in enabled:
-            print(f"NOT-RUN {identifier} {unit}: unit tests not yet in CI")
-            continue
-        copy_root = os.path.join(build, identifier)
-        shutil.rmtree(copy_root, ignore_errors=True)
-        os.makedirs(copy_root)
-        for folder in ("rtl", "dv"):
-            shutil.copytree(folder, os.path.join(copy_root, folder))
-        shutil.copy("Makefile", copy_root)
-        if not apply(copy_root, file_name, int(line_number), old, new):
-            print(f"BROKEN {identifier}: line '{old}' not found in {file_name}")
-            broken += 1
-            failures.append(identifier)
-            continue
-        kind_name, target = test.split(":")
-        if kind_name == "unit":
-            command = ["make", "-f", f"dv/unit/{target}/unit.mk", "BUILD=build/unit"]
-        else:
-            command = ["make", "-f", "dv/tb/tb.mk", "BUILD=build/tb", f"TEST={target}"]
-        log_path = os.path.join(copy_root, "mutant.log")
-        try:
-            with open(log_path, "w") as log:
-                result = subprocess.run(command, cwd=copy_root, stdout=log,
-                                        stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
-            status = result.returncode
-        except subprocess.TimeoutExpired:
-            print(f"TIMEOUT {identifier}: no kill, wall-clock limit reached")
-            broken += 1
-            failures.append(identifier)
-            continue
-        with open(log_path, errors="replace") as handle:
-            log_text = handle.read()
-        ran = "PASS" in log_text or any(mark in log_text for mark in KILL_MARKS[:2])
-        if status != 0 and ran and any(mark in log_text for mark in KILL_MARKS):
-            print(f"KILLED {identifier} {unit} by {test}")
-            killed += 1
-        elif status != 0:
-            print(f"BROKEN {identifier}: build error, see {log_path}")
-            broken += 1
-            failures.append(identifier)
-        elif identifier in waived:
-            print(f"SURVIVED-WAIVED {identifier}: {waived[identifier]}")
-            survived += 1
-        else:
-            print(f"SURVIVED {identifier} {unit}: {file_name}:{line_number} '{new}'")
-            survived += 1
-            failures.append(identifier)
+    jobs = int(os.environ.get("MZD_JOBS", "4"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_row(build, row, enabled, waived), rows))
+    killed = sum(1 for outcome, _ in outcomes if outcome == "killed")
+    survived = sum(1 for outcome, _ in outcomes if outcome in ("survived", "waived"))
+    broken = sum(1 for outcome, _ in outcomes if outcome == "broken")
+    failures = [identifier for outcome, identifier in outcomes
+                if outcome in ("survived", "broken")]
     print(f"mutants killed {killed}, survived {survived}, broken {broken}")
     sys.exit(1 if failures else 0)
 

@@ -1,0 +1,395 @@
+.. =============================================================================
+.. scheduling.rst : input rings, scheduler and their rules
+.. =============================================================================
+
+=====================
+Input and Scheduling
+=====================
+
+1. Input (mzd_ingress)
+======================
+
+
+1.1 Design
+----------
+
+The ingress takes the 256-bit input stream, stores each cell's beats in that
+cell's ring of the input SRAM, checks every packet against its tile header and
+serves the stored beats to prep and to the engines. Freed ring space returns to
+the sender as credits.
+
+The input SRAM holds 1,024 beats in four single-port banks of 256 x 256 bits.
+The bank is bit 1:0 of the absolute beat address, and a cell's absolute address
+is ``in_base`` plus the ring offset, wrapping inside the ring. A write always
+wins its bank. Read ports (the prep header reader and one port per engine)
+share the remaining banks round robin, one arbiter per bank.
+
+1.2 Input stream
+----------------
+
+TREADY is low in reset and high in every later cycle, so one beat is accepted
+per cycle. A beat is registered on arrival, classified in the next cycle and
+written to its bank in the cycle after. TDEST selects the cell, and beats of
+different cells may interleave at any beat.
+
+The following table gives the handling of a beat, checked in the order listed.
+
+=====  ==========================================  ===========================
+Order  Condition                                   Action
+=====  ==========================================  ===========================
+1      TDEST >= NUM_CELLS                          dropped, ``ev_global_drop_o``
+2      ``cell_enabled_i`` low                      dropped, ``ev_drop_o[c]``
+3      ``cell_accept_i`` low (FAULTED, FLUSHING)    dropped silently
+4      parser stopped after a format fault         dropped silently
+5      no credit left                              dropped, ``ev_overrun_o[c]``
+6      otherwise                                   stored, one credit consumed
+=====  ==========================================  ===========================
+
+A beat stored under rule 6 is also checked by the parser, and the beat that
+breaks the format is stored before the parser stops. ``hdr_avail_o``,
+``vec_count_o`` and the event pulses of a beat change two cycles after the cycle
+in which the beat is accepted, and ``in_stalled_o`` one cycle later. Every event
+output is a one-cycle pulse per dropped or faulting beat.
+
+1.3 Credits
+-----------
+
+Each cell counts credits granted minus beats received. The count is cleared by
+``cell_init_i`` and ``cell_clear_i`` and is loaded with the ring size when the
+init message is accepted on the credit port. Later messages add their beats
+when they are accepted, so a beat sent before the init message arrives is an
+overrun.
+
+The credit port carries one message per cycle at most, valid and ready. A
+pending total is kept per cell and cells take turns round robin. Beats freed
+while the port is busy or stalled are added to the cell's pending total, so
+one message can carry several releases. The message fields are listed below.
+
+===========  =====  ==============================================
+Field        Bits   Value
+===========  =====  ==============================================
+``cell_id``  4      cell
+``beats``    11     freed beats, or the ring size when ``init`` is set
+``init``     1      set on the single message after ``cell_init_i``
+===========  =====  ==============================================
+
+Both ``cell_init_i`` and ``cell_clear_i`` empty the ring and reset the parser.
+``cell_init_i`` then queues the init message, while ``cell_clear_i`` drops the
+cell's pending total. A message that
+is already on the port when its cell is initialized or cleared is still sent,
+because a valid message must not change, but it no longer adds to the cell's
+count. The sender rule makes it harmless: the sender ignores credits of a cell
+until that cell's init message.
+
+1.4 Parser
+----------
+
+Each cell has its own parser. It expects a header packet, then the number of
+vector packets given by the header, then the next header packet. It keeps no
+list of tiles. It counts complete header packets not yet taken by prep
+(``hdr_avail_o`` is set while the count is non-zero) and complete vector
+packets since init (``vec_count_o``, 16 bits, wrapping).
+
+The header beat is checked against the rules in the following table. A broken
+rule, or TLAST on any beat but the last of a packet, or a last beat without
+TLAST, pulses ``ev_format_o[c]`` once and stops the parser. The parser then
+ignores the cell's beats until ``cell_init_i`` or ``cell_clear_i``.
+
+==========  =====  ===============================================
+Field       Byte   Legal values
+==========  =====  ===============================================
+Nt          0      1 to 4
+Nr          1      1 to NR_MAX
+count       2-3    1 to 256
+flags       4      bits 7:2 zero
+prior len   5      0 to 2, and at least 1 when flags bit 0 or 1 is set
+==========  =====  ===============================================
+
+The header packet is 1 + ceil(Nr*Nt/8) beats and each vector packet is
+ceil(Nr/8) + prior length beats. ``in_stalled_o[c]`` is set when the free part
+of the ring is smaller than the beats still missing from the packet in
+progress. Between packets this is the current tile's vector packet, and between
+tiles it is the largest header packet of the build (9 beats at NR_MAX 16).
+
+1.5 Header reads
+----------------
+
+Prep requests a cell's next header with ``hdr_req_valid_i``. The request is
+accepted only while the reader is idle, and it takes the header from
+``hdr_avail_o`` at once. The reader fetches the header beat, derives the
+packet length and the tile length from it, and streams the whole header
+packet with ``hdr_beat_last_o`` on its last beat. ``hdr_vec_offset_o`` (the
+ring offset of the tile's first vector beat) is valid with every beat.
+
+After the stream, the cell's header pointer moves past the whole tile
+(header beats plus count times vector beats). A tile can be several times
+the ring, so the new offset is reduced modulo the ring size by twelve
+shift-and-subtract steps, two per cycle. The reader accepts the next request
+once the pointer is written, which overlaps with the header stream.
+
+1.6 Engine reads
+----------------
+
+Each engine has a request queue of two ``mzd_rd_req_t`` entries and one
+active request, served in order. A request gives the cell, the ring offset of
+its first beat and the number of beats (1 to 255). Beats are fetched into an
+8-beat prefetch FIFO, and a read is issued only when the FIFO has room for it,
+so the FIFO never overflows. The port loads its next request in the cycle the
+last read of the current one is issued, so consecutive requests are fetched
+without a gap. Without bank contention the first beat of a request on an idle
+port is valid five cycles after the request is accepted. ``rd_done_o[e]``
+pulses with the handshake of each request's last beat.
+
+1.7 Release
+-----------
+
+``release_valid_i`` frees ``release_beats_i`` beats at the cell's release
+pointer, in ring order. The beats leave the ring occupancy at once and are
+added to the cell's pending credit total. The scheduler must release only
+beats that prep and the engines have read.
+
+1.8 Errors
+----------
+
+The following table lists what the ingress does on each error. The scheduler
+faults the cell on an overrun or format event.
+
+=============================  ==========================  =====================
+Error                          Beat                        Event
+=============================  ==========================  =====================
+TDEST of NUM_CELLS or more     dropped                     ``ev_global_drop_o``
+cell disabled                  dropped                     ``ev_drop_o[c]``
+cell FAULTED or FLUSHING       dropped                     none
+no credit                      dropped                     ``ev_overrun_o[c]``
+header field out of range      stored, parser stops        ``ev_format_o[c]``
+TLAST early or missing         stored, parser stops        ``ev_format_o[c]``
+beats after a format fault     dropped                     none
+=============================  ==========================  =====================
+
+1.9 Internal widths
+-------------------
+
+The counters are sized for a 1,024-beat ring, as listed below.
+
+======================  =====  ================================================
+Counter                 Bits   Reason
+======================  =====  ================================================
+credit count            11     0 to ring size (1,024)
+ring occupancy          11     0 to ring size
+pending credit total    11     never above the ring size
+pending headers         10     a header packet is at least 2 beats (512 max)
+header pointer sum      12     offset + header + 256 x 4 vector beats < 2,057
+======================  =====  ================================================
+
+2. Scheduler (mzd_sched)
+========================
+
+
+2.1 Cell States
+---------------
+
+Every cell has one state, which the scheduler reports on ``cell_state_o`` and
+which the CSR shows in the cell's STATE register. The table lists the states.
+
+========== ===== ====================================================================
+State      Value Behaviour
+========== ===== ====================================================================
+DISABLED   0     No traffic is accepted, no slot is offered to prep, no job is issued.
+ACTIVE     1     Input is accepted, prep may take slots and jobs are issued.
+FAULTED    2     Input is dropped and no new job is issued. Jobs in flight finish and
+                 their records drain.
+FLUSHING   3     No new job is issued. The cell waits until it holds no work anywhere.
+========== ===== ====================================================================
+
+The transitions are driven by one-cycle pulses from the CSR and the ingress.
+The table lists them.
+
+=========== ======================================= ==========================================
+From        Event                                   Result
+=========== ======================================= ==========================================
+DISABLED    ``ctl_enable_i``                        ACTIVE, ``cell_init_o`` pulses
+ACTIVE      ``ctl_disable_i`` or ``ctl_flush_i``    FLUSHING
+ACTIVE      ``ev_fault_i``                          FAULTED
+FAULTED     ``ctl_disable_i`` or ``ctl_flush_i``    FLUSHING
+FLUSHING    flush complete                          DISABLED, ``cell_clear_o`` and
+                                                    ``out_flush_o`` pulse
+=========== ======================================= ==========================================
+
+A flush or disable wins over a fault raised in the same cycle. Events that the
+table does not list leave the state unchanged. ``cell_accept_o`` is asserted
+in ACTIVE only, and ``cell_enabled_o`` in every state except DISABLED.
+
+2.2 Context Slots
+-----------------
+
+The context RAM holds four slots of 32 words of 256 bits per cell. It is built
+from 256 x 256 single-port macros, one for every two cells (four at eight
+cells). Slots of a cell are used in ring order. A slot is free, reserved or
+ready.
+
+* ``slot_free_o[c]`` is asserted while the cell is ACTIVE and its next slot in
+  ring order is free. ``slot_take_valid_i`` reserves that slot.
+* Prep writes (``ctx_wr_*``) go to the cell's oldest reserved slot, and
+  ``ctx_done_valid_i`` marks it ready and records its tile meta in flops.
+* A slot is freed once the tile's last job has been issued and every context
+  stream that reads the slot has issued its last read.
+
+The fields of the tile meta that dispatch needs (Nt, Nr, count, prior flags
+and length, tag, vector offset, header and vector beats) are kept in flops for
+every slot. The reciprocals and sigma^2 reach the engine only through word 0
+of the stream.
+
+2.3 Job Sizing
+--------------
+
+A job holds vectors of one tile and never spans tiles. Its size is the
+smallest of the terms in the table.
+
+=============================== =========================================================
+Term                            Value
+=============================== =========================================================
+Quantum                         32 vectors
+Vectors left in the tile        tile count minus the index of the next vector
+Output ring limit               floor(out ring size / record beats), computed without a
+                                divider (record beats of 3 use a multiply by 171 and a
+                                shift by 9, exact below 96)
+Remaining deficit               see section 4
+Vectors present                 only while ``in_stalled_i[c]`` is asserted
+=============================== =========================================================
+
+Record beats follow from the cell's MOD register at issue and the tile's Nt,
+as ceil((8 + nbits) / 16). A cell is eligible when all of the following hold:
+
+* it is ACTIVE and the slot of its current tile is ready,
+* the job's vectors are present (``vec_count_i`` minus vectors issued),
+* the job's records fit in the free part of its output ring, which is the
+  ring size minus the beats reserved and not yet freed by ``out_free_*``,
+* its job FIFO (eight entries) has room.
+
+While ``in_stalled_i[c]`` is asserted and fewer vectors are present than the
+size above, the vectors present (at least one) form a shorter job, so no
+legal ring size can deadlock the cell. Note that a 64-beat output ring at
+256-QAM with four layers gives jobs of 21 vectors.
+
+2.4 DWRR and Deficit Rules
+--------------------------
+
+Deficit weighted round robin over cells picks whose jobs are issued. A cell
+is a candidate for a turn when it is ACTIVE and has input that has not been
+issued. Turns pass in cell order starting after the last cell served.
+
+* At the start of its turn a cell adds 32 x weight to its deficit, capped at
+  32 x weight + 31. The weight is read from ``cell_cfg_i`` at that moment.
+* The cell is served while it is eligible and its deficit is not zero. Each
+  job subtracts its vectors. Because the job size is limited to the deficit,
+  a backlogged cell receives exactly 32 x weight vectors per turn.
+* The turn ends when the cell is not eligible or its deficit is zero. A cell
+  blocked by its own rings, its context or a partial job keeps its deficit.
+  Only a cell with no unissued input has its deficit cleared. Any state other
+  than ACTIVE also clears it.
+* While no engine has a free job slot the turn waits, so engine occupancy
+  never costs a cell its turn.
+
+2.5 Dispatch
+------------
+
+The job issue takes five cycles: load, size, check, engine choice and
+handshake. The job goes to the lowest-numbered engine whose ``job_ready_i``
+is asserted and whose context stream queue and job reference FIFOs have room.
+The descriptor snapshots MOD, K, ORDER and CLIP from ``cell_cfg_i`` at the
+load cycle. ``out_offset`` is the cell's output reservation pointer, which
+advances by vectors x record beats and wraps at the ring size. The read
+request carries the ring offset of the job's first vector and vectors x
+vector beats. ``job_valid_o`` and ``rd_req_valid_o`` of the chosen engine are
+raised together and each drops after its own handshake. The next job is
+loaded after both.
+
+After the job handshake, words 0 to 24 of the slot are streamed to that
+engine in order. Each engine has its own queue of two streams and a two-word
+output buffer, so one engine's back-pressure never stalls another's stream.
+Reads of different engines share the single RAM port in round robin. While
+prep and a stream both want the port they alternate, so neither starves.
+Context writes of a FLUSHING cell are accepted and discarded.
+
+2.6 Retirement
+--------------
+
+Each cell has a FIFO of its outstanding jobs in issue order, and each engine
+has two FIFOs of job references. ``rd_done_i[e]`` marks the oldest
+read-pending job of engine e, and ``job_done_i[e]`` marks its oldest
+records-pending job. From the head of each cell's FIFO:
+
+1. once the job's input is read, ``release_valid_o`` frees its vector beats,
+   plus the tile's header beats when the job is the first of its tile,
+2. once its records are done and its input released, ``commit_valid_o``
+   passes its record beats to the drain and the entry is retired.
+
+Release and retirement therefore stay in issue order even when two engines
+serve one cell. One release and one commit can be issued per cycle, chosen
+round robin over cells.
+
+2.7 Flush
+---------
+
+A FLUSHING cell completes its flush in the first cycle in which
+``prep_busy_i[c]`` is low, the cell has no issued and unretired job (which
+covers the engines and the LLR pipelines), ``drain_busy_i[c]`` is low, and no
+prep request for the cell is on the ports. The scheduler then pulses
+``cell_clear_o`` and ``out_flush_o``, frees all slots of the cell, clears its
+vector, tile, deficit and output ring accounting, and enters DISABLED.
+Retirement continues during the flush.
+
+2.8 Ring Sizing for Fairness
+----------------------------
+
+A cell sustains its weighted share only when its rings hold the work it has
+in flight. In one turn a backlogged cell issues 32 x weight vectors, and its
+input and output rings must hold those vectors and their records until they
+are released, besides the vectors that arrive for its next turn. Otherwise
+the cell is blocked by its own rings, keeps its deficit but loses turns.
+Partitions must therefore be sized in proportion to weight. With four cells
+at weights 4:2:1:1, rings of 512, 256, 128 and 128 beats for both input and
+output give each cell its share within 0.000 points over every 8,192-vector
+window after the first 2,048 vectors, and within 1.09 points over every
+window including start-up.
+
+2.9 Start Latency
+-----------------
+
+A cell that becomes eligible waits for at most one turn of every other cell
+and for one engine job slot. A turn issues at most 32 x w + 31 vectors, so
+with E engines at II cycles per vector the wait is bounded by
+
+  L <= (sum over the other cells of (32 w_j + 31) + 32 E) x II / E
+
+cycles. With eight cells at weight 1, two engines and II = 8 (64-QAM,
+K = 16), this gives 2,020 cycles, within the 4,096-cycle target. With all
+weights at 4 the bound becomes 4,708 cycles, so the target holds only at
+the reset weights.
+
+2.10 Verification
+-----------------
+
+The unit testbench models the ingress counters, prep, the engines and the
+drain, and checks every job, read request, context word, release and commit
+against its own model of each cell. The table lists the results as run.
+
+=========================== ===================================================================
+Test                        Result
+=========================== ===================================================================
+sched_state                 all transitions, pulses and outputs as in section 1
+sched_job_size              jobs 32 32 6 32 26 12 at tile ends with weight 4, 22 22 20 with a
+                            45-beat output ring, 7 vectors first with a 20-beat input ring
+sched_mod_change            64-beat output ring: 32-vector jobs at 64-QAM, 21-vector jobs
+                            after the switch to 256-QAM
+sched_deficit_keep          cell blocked by its output ring holds deficit 95 (32 x 2 + 31)
+                            for 6,000 cycles while the other cell runs 61 jobs
+sched_order_two_engines     80 jobs of one cell, 50 finished ahead of an older job, releases
+                            and commits in issue order
+sched_flush                 held 300 cycles by each of prep, jobs and drain alone
+sched_fault_quarantine      no job of the faulted cell after the fault, the others keep running
+sched_start_latency         worst 883 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation         14,443 context words matched the cell and tile of their job
+sched_dwrr_fairness         shares as in section 8, 4.04 cycles per vector
+=========================== ===================================================================
+
