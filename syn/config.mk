@@ -20,6 +20,10 @@ export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
 export ADDER_MAP_FILE      =
 
+# The reciprocal square root seed table of mzd_chol is a 512 x 39 constant
+# ROM that maps to logic. Every RAM sits behind mzd_ram_sp and maps to a macro.
+export SYNTH_MEMORY_MAX_BITS = 20480
+
 export CORNERS             = WC BC
 export CORNER              = WC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
