@@ -8,7 +8,7 @@ RTL_F      := rtl/mzd.f
 TOP        := mzd_top
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
-TOP_TESTS  ?= smoke_qpsk worked_example
+TOP_TESTS  ?= smoke_qpsk worked_example accuracy_qpsk accuracy_16qam accuracy_64qam
 EXTRA_TESTS := unit:order/run-printed
 
 .PHONY: all lint test elab synth mutants model clean

@@ -20,7 +20,10 @@ run_one() {
     make --no-print-directory -f "dv/unit/$unit/unit.mk" BUILD="$build/unit/$unit" $target \
       >"$log" 2>&1
   else
-    make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" TEST="$name" run >"$log" 2>&1
+    local target=run
+    # accuracy cases are scored after the run
+    case "$name" in accuracy_*) target=accuracy ;; esac
+    make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" TEST="$name" $target >"$log" 2>&1
   fi
   echo $? >"$log.status"
 }

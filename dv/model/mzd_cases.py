@@ -10,6 +10,7 @@ import sys
 
 import numpy as np
 
+import mzd_cases_multi as multi
 import mzd_model as mm
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -354,6 +355,12 @@ def main():
     parser.add_argument("--case", required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    if args.case in multi.CASES:
+        records, notes = multi.build(args.case, args.out)
+        for line in notes:
+            print(line)
+        print("%s: %d records written to %s" % (args.case, records, args.out))
+        return
     rng = np.random.default_rng(mm.SEEDS[args.case])
     if args.case in CASES:
         cells, notes = CASES[args.case](rng)

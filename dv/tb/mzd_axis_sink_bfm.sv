@@ -53,6 +53,20 @@ module mzd_axis_sink_bfm #(
     partial_len[cell_id] = 0;
   endtask
 
+  // A block reset clears the count, so the sink starts its accounting again.
+  task automatic clear_counts(input int unsigned cell_id);
+    forget(cell_id);
+    partial[cell_id] = '0;
+    received[cell_id] = 0;
+    granted[cell_id] = 0;
+    to_grant[cell_id] = 0;
+  endtask
+
+  // A DCREDIT load replaces the count.
+  task automatic note_replaced(input int unsigned cell_id, input int beats);
+    granted[cell_id] = received[cell_id] + beats;
+  endtask
+
   initial begin
     for (int c = 0; c < NumDest; c++) begin
       received[c] = 0;

@@ -37,6 +37,7 @@ module mzd_axis_src_bfm #(
   int          sent          [NumDest];
   bit          ignore_credits[NumDest];
   bit          paused        [NumDest];
+  bit          wait_init     [NumDest];
   int unsigned gap_pct = 0;
   int unsigned credit_stall_pct = 0;
   int          errors = 0;
@@ -74,6 +75,13 @@ module mzd_axis_src_bfm #(
     pending_q[cell_id].delete();
   endtask
 
+  // Sender rule: after a flush or reset the cell waits for its next init message.
+  task automatic hold_for_init(input int unsigned cell_id);
+    pending_q[cell_id].delete();
+    credits[cell_id] = 0;
+    wait_init[cell_id] = 1'b1;
+  endtask
+
   // ===========================================================================
   // Credit port
   // ===========================================================================
@@ -101,6 +109,7 @@ module mzd_axis_src_bfm #(
 
   function automatic bit can_send(input int unsigned cell_id);
     if (paused[cell_id] || pending_q[cell_id].size() == 0) return 1'b0;
+    if (wait_init[cell_id] && !ignore_credits[cell_id]) return 1'b0;
     return ignore_credits[cell_id] || credits[cell_id] > 0;
   endfunction
 
@@ -112,6 +121,7 @@ module mzd_axis_src_bfm #(
       sent[c] = 0;
       ignore_credits[c] = 1'b0;
       paused[c] = 1'b0;
+      wait_init[c] = 1'b0;
     end
     next_cell = 0;
   end
@@ -129,6 +139,7 @@ module mzd_axis_src_bfm #(
         if (credit_req_i.init) begin
           credits[cell_id] = int'(credit_req_i.beats);
           init_count[cell_id]++;
+          wait_init[cell_id] = 1'b0;
         end else begin
           credits[cell_id] += int'(credit_req_i.beats);
         end

@@ -8,19 +8,27 @@ SEED   ?= 1
 FLIST  ?= rtl/mzd.f
 PYTHON ?= python3
 
-VERILATOR_FLAGS = --binary --timing --assert -j 0 -Wno-fatal \
+# Modules are not inlined, so the engines and level stages share their code
+VERILATOR_FLAGS = --cc --exe --main --timing --assert -Wno-fatal \
                   -x-assign unique -x-initial unique --top-module tb_top \
-                  --timescale 1ns/1ps
+                  --timescale 1ns/1ps +incdir+dv/tb -fno-inline --output-groups 0
+JOBS ?= $(shell nproc)
 
 TB_SOURCES = dv/tb/mzd_axis_src_bfm.sv \
              dv/tb/mzd_axis_sink_bfm.sv \
              dv/tb/mzd_axil_bfm.sv \
              dv/tb/tb_top.sv
 
+TB_INCLUDES = dv/tb/tb_tests_multi.svh
+
+# multi-cell, recovery and measurement tests
+MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
+              reset_midtraffic throughput_64qam fairness start_latency
+
 SIM      = $(BUILD)/obj/Vtb_top
 CASE_DIR = $(BUILD)/cases/$(TEST)
 
-.PHONY: run build cases accuracy
+.PHONY: run build cases accuracy multi
 
 run: $(SIM) cases
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) \
@@ -28,9 +36,11 @@ run: $(SIM) cases
 
 build: $(SIM)
 
-$(SIM): $(TB_SOURCES) $(FLIST) $(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(FLIST) 2>/dev/null)
+$(SIM): $(TB_SOURCES) $(TB_INCLUDES) $(FLIST) $(shell sed -n 's/^\([^-+#].*\.sv\)$$/\1/p' $(FLIST) 2>/dev/null)
 	mkdir -p $(BUILD)/obj
 	verilator $(VERILATOR_FLAGS) -f $(FLIST) $(TB_SOURCES) -Mdir $(BUILD)/obj -o Vtb_top
+	$(MAKE) -C $(BUILD)/obj -j $(JOBS) -f Vtb_top.mk -f $(CURDIR)/dv/tb/tb_opt.mk \
+	    OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 VM_PARALLEL_BUILDS=1 Vtb_top
 
 cases:
 	$(PYTHON) dv/model/mzd_cases.py --case $(TEST) --out $(CASE_DIR)
@@ -38,3 +48,9 @@ cases:
 # accuracy_<mod> tests dump the records that this target scores
 accuracy: run
 	$(PYTHON) dv/model/mzd_accuracy.py --case $(TEST) --dir $(CASE_DIR)
+
+# every multi-cell test in turn, each with its own case directory
+multi:
+	status=0; for t in $(MULTI_TESTS); do \
+	    $(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD) FLIST=$(FLIST) TEST=$$t run || status=1; \
+	done; exit $$status

@@ -149,8 +149,9 @@ module tb_top;
     cycle <= cycle + 1;
     if (cycle > timeout) begin
       for (int c = 0; c < NumCells; c++) begin
-        $display("cell %0d: beats sent %0d, credits %0d, beats received %0d of %0d granted", c,
-                 u_src.sent[c], u_src.credits[c], u_sink.received[c], u_sink.granted[c]);
+        $display("cell %0d: beats sent %0d, credits %0d, beats received %0d of %0d granted, %0d records unchecked, %0d expected",
+                 c, u_src.sent[c], u_src.credits[c], u_sink.received[c], u_sink.granted[c],
+                 u_sink.rec_q[c].size(), exp_rec[c].size());
       end
       $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
       $fatal(1, "watchdog");
@@ -161,6 +162,9 @@ module tb_top;
   // Reset window check
   // ===========================================================================
 
+  // edges after the release of reset at which every ready and valid is low
+  localparam int unsigned ResetQuietEdges = 3;
+
   int unsigned since_reset;
 
   always @(posedge clk or negedge rst_n) begin
@@ -168,8 +172,10 @@ module tb_top;
     else if (since_reset < 16) since_reset <= since_reset + 1;
   end
 
+  // The internal reset net may power up low and then see no falling edge, so
+  // the design's flops take their reset values at the first clock edge only.
   always @(posedge clk) begin
-    if (!rst_n || since_reset < 2) begin
+    if ((!rst_n && cycle > 1) || (rst_n && since_reset < ResetQuietEdges)) begin
       if (in_rsp.tready || credit_req.valid || out_req.tvalid || dcredit_rsp.ready ||
           axil_rsp.aw_ready || axil_rsp.w_ready || axil_rsp.ar_ready ||
           axil_rsp.b_valid || axil_rsp.r_valid) begin
@@ -558,11 +564,14 @@ module tb_top;
     run_case(case_dir, 1'b0, 1'b1);
   endtask
 
+  `include "tb_tests_multi.svh"
+
   initial begin
     int seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_qpsk";
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = {"build/tb/cases/", test_name};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (multi_test(test_name)) timeout = multi_timeout(test_name);
     void'($value$plusargs("TIMEOUT=%d", timeout));
     $display("test %s, case %s, seed %0d", test_name, case_dir, seed);
 
@@ -571,7 +580,7 @@ module tb_top;
       "smoke_qpsk": test_smoke_qpsk();
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
-      default: fail({"unknown test ", test_name});
+      default: run_multi_test(test_name);
     endcase
     finish_test();
   end

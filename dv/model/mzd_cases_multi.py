@@ -1,0 +1,344 @@
+# =============================================================================
+# mzd_cases_multi.py : multi-cell, recovery and measurement cases
+# =============================================================================
+
+import os
+
+import numpy as np
+
+import mzd_cases as mc
+import mzd_model as mm
+
+SEEDS = {
+    "multi_cell": 4001,
+    "isolation_stall": 4002,
+    "isolation_overrun": 4003,
+    "flush_reenable": 4004,
+    "reconfig": 4005,
+    "reset_midtraffic": 4006,
+    "throughput_64qam": 4007,
+    "fairness": 4008,
+    "start_latency": 4009,
+}
+
+FLAG_PRIORS = 1
+FLAG_REUSE = 2
+
+# Reconfiguration needs a vector clear of the margins under every configuration
+# of the chain, so it is allowed more draws than a single configuration.
+CHAIN_DRAW_LIMIT = 2000
+
+# SNR per bits per axis, high enough that most draws clear the margins
+SNR_DB = {1: 6.0, 2: 14.0, 3: 20.0, 4: 30.0}
+
+
+class Config:
+    def __init__(self, mod, k, order, clip):
+        self.mod = mod
+        self.k = k
+        self.order = order
+        self.clip = clip
+
+    @property
+    def b(self):
+        return self.mod + 1
+
+    def key(self):
+        return (self.mod, self.k, self.order, self.clip)
+
+
+# =============================================================================
+# Vector pools
+# =============================================================================
+
+
+class Pool:
+    """One channel and a few vectors with their results under each configuration."""
+
+    def __init__(self, rng, nr, nt, draw_b, configs, size, flags=0, prior_beats=0):
+        self.nr = nr
+        self.nt = nt
+        self.configs = configs
+        self.flags = flags
+        self.prior_beats = prior_beats
+        # one prior record serves every configuration, so a chain carries none
+        if len(configs) > 1 and flags:
+            raise ValueError("a configuration chain takes no prior record")
+        sigma2 = mm.sigma2_from_snr(SNR_DB[draw_b])
+        while True:
+            h = mm.rayleigh(rng, nr, nt)
+            self.h_re, self.h_im, hq, self.s2_code, s2_q = mc.quantized_tile_inputs(h, sigma2)
+            hr = mm.real_channel(hq)
+            if np.min(np.linalg.eigvalsh(hr.T @ hr)) > 0.05:
+                break
+        self.vectors = []
+        for _ in range(size):
+            self.vectors.append(self.draw(rng, hq, sigma2, s2_q, draw_b))
+
+    def draw(self, rng, hq, sigma2, s2_q, draw_b):
+        nt = self.nt
+        for _ in range(CHAIN_DRAW_LIMIT):
+            _, s = mm.random_symbols(rng, nt, draw_b)
+            y = mm.receive(rng, hq, s, sigma2)
+            y_re, y_im = mm.quantize_sample(y)
+            yq = mm.dequantize_sample(y_re, y_im)
+            results = []
+            perm_word = 0
+            priors = []
+            for cfg in self.configs:
+                nbits = 2 * nt * cfg.b
+                codes = None
+                if self.flags & FLAG_PRIORS:
+                    codes = rng.integers(-48, 49, size=nbits)
+                    usable = max(0, 32 * self.prior_beats - 3)
+                    codes[usable:] = 0
+                saved = None
+                if self.flags & FLAG_REUSE:
+                    first = mm.detect(hq, yq, s2_q, cfg.b, cfg.k, bool(cfg.order), cfg.clip)
+                    saved = first.perm
+                res = mm.detect(hq, yq, s2_q, cfg.b, cfg.k, bool(cfg.order), cfg.clip, codes,
+                                saved)
+                if not mc.margins_ok(res):
+                    break
+                results.append(res)
+                if saved is not None:
+                    perm_word = mm.perm_pack(saved)
+                if codes is not None:
+                    priors = [int(v) for v in codes]
+            else:
+                return y_re, y_im, perm_word, priors, results
+        raise RuntimeError("no vector clear of the decision margins")
+
+
+# =============================================================================
+# Phases of one cell
+# =============================================================================
+
+
+class Phase:
+    def __init__(self, cell, phase, configs, weight=1):
+        self.cell = cell
+        self.phase = phase
+        self.configs = configs
+        self.weight = weight
+        self.in_beats = []
+        self.records = [[] for _ in configs]
+        self.llrs = [[] for _ in configs]
+        self.last_beat = []
+        self.table = []
+
+    def add_packet(self, beats):
+        for i, beat in enumerate(beats):
+            self.in_beats.append((self.cell, int(i == len(beats) - 1), beat))
+
+    def add_tile(self, pool, count, tag, first=0, header_only=False):
+        flags = pool.flags
+        beats = mc.header_packet(pool.h_re, pool.h_im, count, flags, pool.prior_beats, tag,
+                                 pool.s2_code)
+        self.add_packet(beats)
+        if header_only:
+            return
+        for index in range(count):
+            y_re, y_im, perm_word, priors, results = pool.vectors[(first + index) %
+                                                                  len(pool.vectors)]
+            self.add_packet(mc.vector_packet(y_re, y_im, pool.prior_beats, perm_word, priors))
+            self.last_beat.append(len(self.in_beats) - 1)
+            for j, (cfg, res) in enumerate(zip(self.configs, results)):
+                rec = mm.record_bytes(res, index, tag, pool.nt, cfg.b)
+                self.records[j].append(rec)
+                self.llrs[j].append(res.llr)
+                self.table.append((self.cell, tag, index, cfg, rec))
+
+
+def write_phases(out, phases, notes):
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, "phases.txt"), "w") as f:
+        for p in phases:
+            cfg = p.configs[0]
+            f.write("%d %d %d %d %d %d %d %d %d %d\n" % (
+                p.cell, p.phase, cfg.mod, cfg.k, cfg.order, cfg.clip, p.weight,
+                len(p.records[0]), len(p.in_beats), len(p.configs)))
+    for p in phases:
+        stem = os.path.join(out, "c%d_p%d" % (p.cell, p.phase))
+        with open(stem + "_in.hex", "w") as f:
+            for dest, last, beat in p.in_beats:
+                f.write("%x %d %064x\n" % (dest, last, beat))
+        with open(stem + "_last.txt", "w") as f:
+            for value in p.last_beat:
+                f.write("%d\n" % value)
+        with open(stem + "_cfg.txt", "w") as f:
+            for cfg in p.configs:
+                f.write("%d %d %d %d\n" % cfg.key())
+        for j in range(len(p.configs)):
+            with open("%s_a%d.hex" % (stem, j), "w") as f:
+                for rec in p.records[j]:
+                    nbeats = len(rec) // 16
+                    for i in range(nbeats):
+                        value = int.from_bytes(rec[16 * i:16 * i + 16], "little")
+                        f.write("%d %032x\n" % (int(i == nbeats - 1), value))
+            with open("%s_a%d_llr.txt" % (stem, j), "w") as f:
+                for llr in p.llrs[j]:
+                    row = list(llr) + [0.0] * (mc.BITS_MAX - len(llr))
+                    f.write("%d %s\n" % (len(llr), " ".join("%.6f" % v for v in row)))
+
+    # record table for the behavioural stand-in of the block
+    seen = set()
+    with open(os.path.join(out, "table.txt"), "w") as f:
+        for p in phases:
+            for cell, tag, index, cfg, rec in p.table:
+                key = (cell, tag, index) + cfg.key()
+                if key in seen:
+                    continue
+                seen.add(key)
+                words = [int.from_bytes(rec[16 * i:16 * i + 16], "little")
+                         for i in range(len(rec) // 16)]
+                f.write("%d %d %d %d %d %d %d %d %s\n" % (
+                    cell, tag, index, cfg.mod, cfg.k, cfg.order, cfg.clip, len(words),
+                    " ".join("%032x" % w for w in words)))
+    with open(os.path.join(out, "notes.txt"), "w") as f:
+        for line in notes:
+            f.write(line + "\n")
+
+
+def tiles(phase, pool, counts, tag):
+    for count in counts:
+        phase.add_tile(pool, count, tag, first=tag)
+        tag += 1
+    return tag
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+
+
+def multi_cell(rng):
+    phases = []
+    plan = [
+        (0, Config(0, 16, 0, 12), [(12, 0, 0, [1, 256, 37]), (5, FLAG_PRIORS, 1, [5, 2])]),
+        (3, Config(1, 8, 1, 20), [(16, 0, 1, [64, 1]), (8, FLAG_PRIORS, 2, [130])]),
+        (5, Config(2, 12, 0, 12), [(8, 0, 0, [20, 1]), (4, FLAG_PRIORS, 1, [256])]),
+        (6, Config(3, 16, 1, 40), [(16, FLAG_REUSE, 1, [3, 100]),
+                                   (4, FLAG_REUSE | FLAG_PRIORS, 2, [1, 17])]),
+    ]
+    tag = 0x5100
+    for cell, cfg, groups in plan:
+        phase = Phase(cell, 0, [cfg])
+        for nr, flags, prior_beats, counts in groups:
+            pool = Pool(rng, nr, 4, cfg.b, [cfg], 24, flags, prior_beats)
+            tag = tiles(phase, pool, counts, tag)
+        phases.append(phase)
+    notes = ["256-QAM tiles use REUSE_ORDER, because almost no 256-QAM vector clears "
+             "the ordering margin"]
+    return phases, notes
+
+
+def runners(rng, cells, configs, counts, nr=4, phase_id=0, tag=0x6000, pool_size=24,
+            flags=0, prior_beats=0):
+    phases = []
+    for cell, cfg in zip(cells, configs):
+        phase = Phase(cell, phase_id, [cfg])
+        pool = Pool(rng, nr, 4, cfg.b, [cfg], pool_size, flags, prior_beats)
+        tag = tiles(phase, pool, counts, tag)
+        phases.append(phase)
+    return phases, tag
+
+
+def isolation_stall(rng):
+    cfg = Config(1, 16, 0, 12)
+    phases, _ = runners(rng, [0, 1, 2, 3], [cfg] * 4, [256])
+    return phases, ["each phase file is one tile of 256 vectors, replayed by the testbench"]
+
+
+def isolation_overrun(rng):
+    cfgs = [Config(0, 16, 0, 12), Config(1, 8, 1, 12), Config(2, 16, 0, 12), Config(1, 16, 0, 16)]
+    phases, tag = runners(rng, [0, 1, 2, 3], cfgs, [100, 60, 90])
+    again, _ = runners(rng, [3], [cfgs[3]], [40, 7], phase_id=1, tag=tag)
+    return phases + again, []
+
+
+def flush_reenable(rng):
+    cfgs = [Config(0, 16, 1, 12), Config(2, 16, 0, 12), Config(1, 4, 0, 12), Config(1, 16, 1, 12)]
+    phases, tag = runners(rng, [0, 1, 2, 3], cfgs, [256, 128, 256], pool_size=16)
+    header = Phase(3, 1, [cfgs[3]])
+    pool = Pool(rng, 16, 4, cfgs[3].b, [cfgs[3]], 4)
+    header.add_tile(pool, 32, tag, header_only=True)
+    again, tag = runners(rng, [3], [cfgs[3]], [32, 9], phase_id=2, tag=tag + 1)
+    late, tag = runners(rng, [3], [cfgs[3]], [256], phase_id=3, tag=tag)
+    last, _ = runners(rng, [3], [cfgs[3]], [48], phase_id=4, tag=tag)
+    return phases + [header] + again + late + last, []
+
+
+def reconfig(rng):
+    old = Config(1, 8, 0, 12)
+    new = Config(0, 16, 1, 20)
+    # registers are written in the order CLIP, ORDER, K, MOD
+    chain = [old,
+             Config(old.mod, old.k, old.order, new.clip),
+             Config(old.mod, old.k, new.order, new.clip),
+             Config(old.mod, new.k, new.order, new.clip),
+             new]
+    phase = Phase(1, 0, chain)
+    tag = 0x7100
+    for tile in range(8):
+        pool = Pool(rng, 8, 4, old.b if tile < 4 else new.b, chain, 12)
+        phase.add_tile(pool, 32, tag)
+        tag += 1
+    others, _ = runners(rng, [0, 2], [Config(2, 16, 0, 12), Config(1, 12, 1, 12)],
+                        [128, 128], tag=0x7200)
+    return [phase] + others, ["configuration chain in register write order: CLIP, ORDER, K, MOD"]
+
+
+def reset_midtraffic(rng):
+    cfgs = [Config(0, 16, 0, 12), Config(1, 16, 1, 12), Config(2, 8, 0, 12), Config(1, 4, 0, 12)]
+    before, tag = runners(rng, [0, 1, 2, 3], cfgs, [256, 64], pool_size=16)
+    after, _ = runners(rng, [0, 1, 2, 3], cfgs, [40, 3], phase_id=1, tag=tag)
+    return before + after, []
+
+
+def throughput_64qam(rng):
+    q64 = Config(2, 16, 0, 12)
+    q256 = Config(3, 16, 0, 12)
+    wide, tag = runners(rng, [0], [q64], [256], nr=16, pool_size=32, flags=FLAG_PRIORS,
+                        prior_beats=1)
+    narrow, tag = runners(rng, [1], [q64], [32] * 8, nr=16, phase_id=1, tag=tag, pool_size=32,
+                          flags=FLAG_PRIORS, prior_beats=1)
+    dense, _ = runners(rng, [2], [q256], [256], nr=16, phase_id=2, tag=tag, pool_size=32,
+                       flags=FLAG_PRIORS | FLAG_REUSE, prior_beats=2)
+    notes = ["one tile file per setting, replayed on every cell of the setting",
+             "256-QAM tiles use REUSE_ORDER with full priors (4 input beats per vector)"]
+    return wide + narrow + dense, notes
+
+
+def fairness(rng):
+    q64 = Config(2, 16, 0, 12)
+    wide, tag = runners(rng, [0], [q64], [256], nr=8, pool_size=32)
+    narrow, _ = runners(rng, [1], [q64], [32] * 8, nr=8, phase_id=1, tag=tag, pool_size=32)
+    return wide + narrow, ["one tile file per setting, replayed on every cell"]
+
+
+def start_latency(rng):
+    q64 = Config(2, 16, 0, 12)
+    load, tag = runners(rng, [0], [q64], [256], nr=8, pool_size=32)
+    probe, _ = runners(rng, [7], [q64], [32], nr=8, phase_id=1, tag=tag, pool_size=32)
+    return load + probe, ["load file replayed on seven cells, probe tile of 32 vectors"]
+
+
+CASES = {
+    "multi_cell": multi_cell,
+    "isolation_stall": isolation_stall,
+    "isolation_overrun": isolation_overrun,
+    "flush_reenable": flush_reenable,
+    "reconfig": reconfig,
+    "reset_midtraffic": reset_midtraffic,
+    "throughput_64qam": throughput_64qam,
+    "fairness": fairness,
+    "start_latency": start_latency,
+}
+
+
+def build(name, out):
+    rng = np.random.default_rng(SEEDS[name])
+    phases, notes = CASES[name](rng)
+    write_phases(out, phases, notes)
+    return sum(len(p.records[0]) for p in phases), notes

@@ -1,0 +1,1074 @@
+// =============================================================================
+// tb_tests_multi.svh : multi-cell, recovery and measurement tests
+// =============================================================================
+
+  localparam logic [11:0] RegIrqStatus = 12'h010;
+  localparam logic [11:0] CellWeight = 12'h18;
+
+  localparam logic [31:0] StatusOverrun = 32'h01;
+  localparam logic [31:0] StatusDrop = 32'h02;
+
+  // ===========================================================================
+  // Phase files
+  // ===========================================================================
+
+  typedef struct {
+    int cell_id;
+    int phase;
+    int bits_axis_m1;
+    int k;
+    int order;
+    int clip;
+    int weight;
+    int records;
+    int in_beats;
+    int configs;
+  } phase_t;
+
+  phase_t phases[$];
+
+  task automatic read_phases();
+    int fd;
+    phase_t p;
+    phases.delete();
+    fd = $fopen({case_dir, "/phases.txt"}, "r");
+    if (fd == 0) begin
+      fail({"missing case file ", case_dir, "/phases.txt"});
+      finish_test();
+    end
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d\n", p.cell_id, p.phase, p.bits_axis_m1,
+                   p.k, p.order, p.clip, p.weight, p.records, p.in_beats, p.configs) == 10) begin
+      phases.push_back(p);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic phase_t find_phase(input int file_cell, input int phase);
+    foreach (phases[i]) if (phases[i].cell_id == file_cell && phases[i].phase == phase) return phases[i];
+    fail($sformatf("case has no phase %0d of cell %0d", phase, file_cell));
+    return phases[0];
+  endfunction
+
+  function automatic string phase_stem(input phase_t p);
+    return $sformatf("%s/c%0d_p%0d", case_dir, p.cell_id, p.phase);
+  endfunction
+
+  // Queues the input of a phase file on any cell, so one file can feed several.
+  task automatic push_input(input int cell_id, input phase_t p, input int repeats);
+    int fd;
+    int dest;
+    int last;
+    logic [InBeatW-1:0] data;
+    logic [InBeatW-1:0] beats[$];
+    bit lasts[$];
+    fd = $fopen({phase_stem(p), "_in.hex"}, "r");
+    if (fd == 0) begin
+      fail({"missing ", phase_stem(p), "_in.hex"});
+      return;
+    end
+    while ($fscanf(fd, "%h %h %h\n", dest, last, data) == 3) begin
+      beats.push_back(data);
+      lasts.push_back(last[0]);
+    end
+    $fclose(fd);
+    if (beats.size() != p.in_beats) fail($sformatf("%s: %0d input beats", phase_stem(p), beats.size()));
+    repeat (repeats) foreach (beats[i]) u_src.push_beat(cell_id, DestW'(cell_id), lasts[i], beats[i]);
+  endtask
+
+  task automatic read_records(input string stem, output logic [RecW-1:0] recs[$],
+                              output int beats[$], output int nbits[$], output real llrs[$]);
+    int fd;
+    int last;
+    int count;
+    int n;
+    real value;
+    logic [OutBeatW-1:0] beat;
+    logic [RecW-1:0] rec;
+    fd = $fopen({stem, ".hex"}, "r");
+    if (fd == 0) begin
+      fail({"missing ", stem, ".hex"});
+      return;
+    end
+    rec = '0;
+    count = 0;
+    while ($fscanf(fd, "%h %h\n", last, beat) == 2) begin
+      if (count < RecBeatsMax) rec[OutBeatW*count+:OutBeatW] = beat;
+      count++;
+      if (last != 0) begin
+        recs.push_back(rec);
+        beats.push_back(count);
+        rec = '0;
+        count = 0;
+      end
+    end
+    $fclose(fd);
+    fd = $fopen({stem, "_llr.txt"}, "r");
+    if (fd == 0) begin
+      fail({"missing ", stem, "_llr.txt"});
+      return;
+    end
+    while ($fscanf(fd, "%d", n) == 1) begin
+      nbits.push_back(n);
+      for (int i = 0; i < LlrSlots; i++) begin
+        void'($fscanf(fd, "%f", value));
+        llrs.push_back(value);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Appends the model's records of a phase to the cell's scoreboard.
+  task automatic expect_phase(input int cell_id, input phase_t p, input int repeats);
+    logic [RecW-1:0] recs[$];
+    int beats[$];
+    int nbits[$];
+    real llrs[$];
+    read_records({phase_stem(p), "_a0"}, recs, beats, nbits, llrs);
+    if (recs.size() != p.records || nbits.size() != p.records) begin
+      fail($sformatf("%s: expected files hold %0d records", phase_stem(p), recs.size()));
+    end
+    repeat (repeats) begin
+      foreach (recs[i]) begin
+        exp_rec[cell_id].push_back(recs[i]);
+        exp_beats[cell_id].push_back(beats[i]);
+        exp_nbits[cell_id].push_back(nbits[i]);
+      end
+      foreach (llrs[i]) exp_llr[cell_id].push_back(llrs[i]);
+    end
+  endtask
+
+  task automatic clear_expected(input int cell_id);
+    exp_rec[cell_id].delete();
+    exp_beats[cell_id].delete();
+    exp_llr[cell_id].delete();
+    exp_nbits[cell_id].delete();
+  endtask
+
+  // Runs a phase file on a cell: input queued, records expected.
+  task automatic feed(input int cell_id, input phase_t p, input int repeats);
+    expect_phase(cell_id, p, repeats);
+    push_input(cell_id, p, repeats);
+  endtask
+
+  // ===========================================================================
+  // Cell control
+  // ===========================================================================
+
+  task automatic load_dcredit(input int cell_id, input int beats);
+    reg_write(cell_reg(cell_id, CellDcredit), 32'(beats));
+    u_sink.note_replaced(cell_id, beats);
+  endtask
+
+  task automatic program_cell(input int cell_id, input phase_t p, input int weight,
+                              input int in_base, input int in_size, input int out_base,
+                              input int out_size);
+    reg_write(cell_reg(cell_id, CellInRing), 32'(in_base) | (32'(in_size) << 16));
+    reg_write(cell_reg(cell_id, CellOutRing), 32'(out_base) | (32'(out_size) << 16));
+    reg_write(cell_reg(cell_id, CellMod), 32'(p.bits_axis_m1));
+    reg_write(cell_reg(cell_id, CellK), 32'(p.k));
+    reg_write(cell_reg(cell_id, CellOrder), 32'(p.order));
+    reg_write(cell_reg(cell_id, CellClip), 32'(p.clip));
+    reg_write(cell_reg(cell_id, CellWeight), 32'(weight));
+  endtask
+
+  // The sender holds the cell's traffic end_cycle the init message of this enable.
+  task automatic enable_cell(input int cell_id);
+    int earlier;
+    earlier = u_src.init_count[cell_id];
+    u_src.hold_for_init(cell_id);
+    reg_write(cell_reg(cell_id, CellCtrl), 32'h1);
+    reg_expect(cell_reg(cell_id, CellState), 32'(CellActive), "STATE after enable");
+    while (!(u_src.init_count[cell_id] > earlier)) @(posedge clk);
+  endtask
+
+  task automatic flush_cell(input int cell_id, input bit stop_first);
+    if (stop_first) u_src.hold_for_init(cell_id);
+    reg_write(cell_reg(cell_id, CellCtrl), 32'h2);
+    wait_state(cell_id, CellDisabled);
+  endtask
+
+  // Records received so far must be the head of the cell's expected stream.
+  task automatic score_prefix(input int cell_id, inout int number);
+    while (u_sink.rec_q[cell_id].size() != 0) begin
+      logic [RecW-1:0] got;
+      int got_beats;
+      got = u_sink.rec_q[cell_id].pop_front();
+      got_beats = u_sink.rec_beats_q[cell_id].pop_front();
+      if (exp_rec[cell_id].size() == 0) begin
+        fail($sformatf("cell %0d: record %0d beyond the expected stream", cell_id, number));
+      end else begin
+        check_record(cell_id, number, 1'b1, got, got_beats);
+      end
+      number++;
+    end
+  endtask
+
+  task automatic expect_status(input int cell_id, input logic [31:0] value, input string what);
+    reg_expect(cell_reg(cell_id, CellStatus), value, what);
+  endtask
+
+  task automatic quiet_streams();
+    u_src.gap_pct = 0;
+    u_src.credit_stall_pct = 0;
+    u_sink.ready_pct = 100;
+    u_sink.grant_gap_pct = 0;
+  endtask
+
+  // ===========================================================================
+  // Record log and measurements
+  // ===========================================================================
+
+  longint unsigned rec_log_cycle[$];
+  int              rec_log_cell [$];
+  longint unsigned last_in_cycle[NumDest];
+  longint unsigned drained_cycle[NumDest];
+  bit              watch_drain  [NumDest];
+
+  always @(posedge clk) begin
+    if (rst_n && out_req.tvalid && out_rsp.tready && out_req.tlast) begin
+      rec_log_cycle.push_back(cycle);
+      rec_log_cell.push_back(int'(out_req.tdest));
+    end
+    if (rst_n && in_req.tvalid && in_rsp.tready) last_in_cycle[in_req.tdest] <= cycle;
+    for (int c = 0; c < NumDest; c++) begin
+      if (watch_drain[c] && u_src.backlog(c) == 0) begin
+        drained_cycle[c] <= cycle;
+        watch_drain[c] <= 1'b0;
+      end
+    end
+  end
+
+  function automatic bit in_mask(input int cell_id, input int mask);
+    return mask[cell_id];
+  endfunction
+
+  // Vectors per cycle of the cells in mask between their records skip and skip + count
+  // (counted from log entry from); 0 when the log is shorter.
+  function automatic real log_rate(input int from, input int mask, input int skip, input int count);
+    int seen;
+    longint unsigned first;
+    seen = 0;
+    first = 0;
+    for (int i = from; i < rec_log_cycle.size(); i++) begin
+      if (!in_mask(rec_log_cell[i], mask)) continue;
+      if (seen == skip) first = rec_log_cycle[i];
+      if (seen == skip + count) return real'(count) / real'(rec_log_cycle[i] - first);
+      seen++;
+    end
+    fail($sformatf("record log holds %0d records of mask 0x%0h, %0d needed", seen, mask,
+                   skip + count + 1));
+    return 0.0;
+  endfunction
+
+  task automatic figure(input string name, input real value, input string unit,
+                        input string condition);
+    $display("FIGURE %s %0.4f %s (%s)", name, value, unit, condition);
+  endtask
+
+  task automatic wait_records(input int cell_id, input int count);
+    while (!(u_sink.received[cell_id] >= count)) @(posedge clk);
+  endtask
+
+  // One process polls every cell, which avoids forking inside a loop.
+  task automatic score_all(input int mask);
+    int left[NumDest];
+    int number[NumDest];
+    int busy;
+    for (int c = 0; c < NumDest; c++) begin
+      left[c] = mask[c] ? exp_rec[c].size() : 0;
+      number[c] = 0;
+    end
+    do begin
+      busy = 0;
+      for (int c = 0; c < NumDest; c++) begin
+        while (left[c] > 0 && u_sink.rec_q[c].size() != 0) begin
+          logic [RecW-1:0] got;
+          int got_beats;
+          got = u_sink.rec_q[c].pop_front();
+          got_beats = u_sink.rec_beats_q[c].pop_front();
+          check_record(c, number[c], 1'b1, got, got_beats);
+          number[c]++;
+          left[c]--;
+        end
+        busy += left[c];
+      end
+      if (busy != 0) @(posedge clk);
+    end while (busy != 0);
+  endtask
+
+  // ===========================================================================
+  // multi_cell
+  // ===========================================================================
+
+  task automatic test_multi_cell();
+    int mask;
+    int region;
+    mask = 0;
+    region = 1024 / 4;
+    read_phases();
+    u_src.gap_pct = 20;
+    u_src.credit_stall_pct = 30;
+    u_sink.ready_pct = 60;
+    u_sink.grant_gap_pct = 50;
+    foreach (phases[i]) begin
+      phase_t p;
+      int in_size;
+      int out_size;
+      p = phases[i];
+      in_size = (i == 0) ? InRingMin : $urandom_range(region, InRingMin);
+      out_size = (i == 1) ? OutRingMin : $urandom_range(region, OutRingMin);
+      $display("cell %0d: mod %0d K %0d order %0d, input ring %0d, output ring %0d", p.cell_id,
+               p.bits_axis_m1, p.k, p.order, in_size, out_size);
+      program_cell(p.cell_id, p, 1, i * region, in_size, i * region, out_size);
+      load_dcredit(p.cell_id, $urandom_range(16));
+      enable_cell(p.cell_id);
+      u_sink.auto_return[p.cell_id] = 1'b1;
+      u_sink.grant(p.cell_id, $urandom_range(24, 4));
+      feed(p.cell_id, p, 1);
+      mask |= 1 << p.cell_id;
+    end
+    score_all(mask);
+    u_axil.idle(50);
+    foreach (phases[i]) begin
+      int cell_id;
+      cell_id = phases[i].cell_id;
+      if (u_sink.rec_q[cell_id].size() != 0) fail($sformatf("cell %0d: extra records", cell_id));
+      if (u_src.backlog(cell_id) != 0) fail($sformatf("cell %0d: input left unsent", cell_id));
+      reg_expect(cell_reg(cell_id, CellServed), 32'(phases[i].records), "SERVED");
+      expect_status(cell_id, 32'h0, "STATUS");
+    end
+    reg_expect(RegGlobalStatus, 32'h0, "GLOBAL_STATUS");
+  endtask
+
+  // ===========================================================================
+  // isolation_stall
+  // ===========================================================================
+
+  localparam int unsigned StallTiles = 4;
+  localparam int unsigned StallSkip = 512;
+  localparam int unsigned StallWindow = 2048;
+
+  task automatic test_isolation_stall();
+    phase_t p[4];
+    int number;
+    int from;
+    int held;
+    real base_rate;
+    real stall_rate;
+    real drop;
+    read_phases();
+    quiet_streams();
+    for (int c = 0; c < 4; c++) begin
+      p[c] = find_phase(c, 0);
+      program_cell(c, p[c], 1, 256 * c, 256, 256 * c, 256);
+      load_dcredit(c, 256);
+      enable_cell(c);
+    end
+    for (int c = 0; c < 3; c++) u_sink.auto_return[c] = 1'b1;
+
+    // baseline: cell 3 enabled and idle
+    from = rec_log_cycle.size();
+    for (int c = 0; c < 3; c++) feed(c, p[c], StallTiles);
+    score_all(32'h7);
+    base_rate = log_rate(from, 32'h7, StallSkip, StallWindow);
+
+    // cell 3 fills its output ring and its sink grants nothing more
+    feed(3, p[3], StallTiles);
+    wait_records(3, 1);
+    do begin
+      held = u_sink.received[3];
+      u_axil.idle(2000);
+    end while (u_sink.received[3] != held);
+    $display("cell 3 stalled after %0d output beats", held);
+
+    from = rec_log_cycle.size();
+    for (int c = 0; c < 3; c++) feed(c, p[c], StallTiles);
+    score_all(32'h7);
+    stall_rate = log_rate(from, 32'h7, StallSkip, StallWindow);
+    if (u_sink.received[3] != held) fail("stalled cell 3 sent beats without credits");
+
+    drop = 1.0 - stall_rate / base_rate;
+    figure("isolation_stall_base", base_rate, "vectors/cycle",
+           "cells 0-2, 16-QAM K 16, cell 3 idle, records 512..2560");
+    figure("isolation_stall_stalled", stall_rate, "vectors/cycle",
+           "cells 0-2, 16-QAM K 16, cell 3 output stalled, records 512..2560");
+    figure("isolation_stall_drop", 100.0 * drop, "%", "target <= 2");
+    if (drop > 0.02) begin
+      fail($sformatf("throughput of cells 0-2 drops %0.2f%% with cell 3 stalled", 100.0 * drop));
+    end
+
+    // the stalled cell's records are the head of its stream
+    number = 0;
+    score_prefix(3, number);
+    flush_cell(3, 1'b1);
+    score_prefix(3, number);
+    clear_expected(3);
+    for (int c = 0; c < 4; c++) expect_status(c, 32'h0, "STATUS");
+  endtask
+
+  // ===========================================================================
+  // isolation_overrun
+  // ===========================================================================
+
+  task automatic test_isolation_overrun();
+    phase_t p[4];
+    phase_t again;
+    int number;
+    logic [31:0] data;
+    read_phases();
+    u_src.gap_pct = 10;
+    u_sink.ready_pct = 80;
+    u_sink.grant_gap_pct = 20;
+    for (int c = 0; c < 4; c++) begin
+      p[c] = find_phase(c, 0);
+      program_cell(c, p[c], 1, 256 * c, (c == 3) ? InRingMin : 256, 256 * c, 256);
+      load_dcredit(c, 64);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+    end
+    again = find_phase(3, 1);
+
+    fork
+      begin
+        for (int c = 0; c < 3; c++) feed(c, p[c], 1);
+        score_all(32'h7);
+      end
+      begin
+        // cell 3 sends as if it held unlimited credit
+        expect_phase(3, p[3], 1);
+        u_src.ignore_credits[3] = 1'b1;
+        push_input(3, p[3], 1);
+        do begin
+          u_axil.idle(20);
+          reg_read(cell_reg(3, CellState), data);
+        end while (data[1:0] != CellFaulted && u_src.backlog(3) != 0);
+        if (data[1:0] != CellFaulted) fail("cell 3 sent its whole input without credits and did not fault");
+        u_src.ignore_credits[3] = 1'b0;
+        u_src.hold_for_init(3);
+        reg_read(cell_reg(3, CellStatus), data);
+        if (!data[0]) fail($sformatf("cell 3 STATUS 0x%02h after the overrun, OVERRUN clear", data));
+        reg_read(cell_reg(3, CellErrors), data);
+        if (data < 2) fail($sformatf("cell 3 ERRORS %0d after the overrun", data));
+        number = 0;
+        score_prefix(3, number);
+        flush_cell(3, 1'b0);
+        score_prefix(3, number);
+        $display("cell 3 produced %0d of %0d records before its fault", number, p[3].records);
+        clear_expected(3);
+        reg_expect(cell_reg(3, CellCtrl), 32'h0, "CTRL after flush");
+        expect_status(3, StatusOverrun, "STATUS kept over the flush");
+
+        // recovery, traffic only after the init message
+        enable_cell(3);
+        feed(3, again, 1);
+        score_all(1 << 3);
+      end
+    join
+    for (int c = 0; c < 3; c++) expect_status(c, 32'h0, "STATUS of a healthy cell");
+    reg_expect(RegGlobalStatus, 32'h0, "GLOBAL_STATUS");
+  endtask
+
+  // ===========================================================================
+  // flush_reenable
+  // ===========================================================================
+
+  task automatic test_flush_reenable();
+    phase_t p[4];
+    phase_t header;
+    phase_t after_header;
+    phase_t late;
+    phase_t last;
+    int number;
+    logic [31:0] data;
+    read_phases();
+    u_src.gap_pct = 10;
+    u_sink.ready_pct = 85;
+    u_sink.grant_gap_pct = 20;
+    for (int c = 0; c < 4; c++) begin
+      p[c] = find_phase(c, 0);
+      program_cell(c, p[c], 1, 256 * c, 256, 256 * c, 256);
+      load_dcredit(c, 64);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+    end
+    header = find_phase(3, 1);
+    after_header = find_phase(3, 2);
+    late = find_phase(3, 3);
+    last = find_phase(3, 4);
+
+    fork
+      begin
+        for (int c = 0; c < 3; c++) feed(c, p[c], 2);
+        score_all(32'h7);
+      end
+      begin
+        // flush in the middle of the cell's traffic
+        feed(3, p[3], 1);
+        wait_records(3, 100);
+        flush_cell(3, 1'b1);
+        number = 0;
+        score_prefix(3, number);
+        $display("cell 3: %0d records before the first flush", number);
+        clear_expected(3);
+
+        // flush right after a tile header
+        enable_cell(3);
+        push_input(3, header, 1);
+        while (!(u_src.backlog(3) == 0)) @(posedge clk);
+        u_axil.idle(4);
+        flush_cell(3, 1'b1);
+        if (u_sink.rec_q[3].size() != 0) fail("cell 3: records from a tile that had only its header");
+
+        // the cell works again
+        enable_cell(3);
+        feed(3, after_header, 1);
+        score_all(1 << 3);
+
+        // a sender that ignores the flush
+        feed(3, late, 1);
+        wait_records(3, u_sink.received[3] + 40);
+        u_src.ignore_credits[3] = 1'b1;
+        reg_write(cell_reg(3, CellCtrl), 32'h2);
+        wait_state(3, CellDisabled);
+        do begin
+          u_axil.idle(20);
+          reg_read(cell_reg(3, CellStatus), data);
+        end while (!data[1] && u_src.backlog(3) != 0);
+        reg_read(cell_reg(3, CellState), data);
+        if (data[1:0] == CellActive || data[1:0] == CellFlushing) begin
+          fail($sformatf("cell 3 in state %0d after beats sent against the sender rule", data[1:0]));
+        end
+        expect_status(3, StatusDrop, "STATUS after beats for the disabled cell");
+        u_src.ignore_credits[3] = 1'b0;
+        u_src.hold_for_init(3);
+        if (data[1:0] == CellFaulted) flush_cell(3, 1'b1);
+        number = 0;
+        score_prefix(3, number);
+        $display("cell 3: %0d records before the flush with traffic", number);
+        clear_expected(3);
+        reg_write(cell_reg(3, CellStatus), 32'h3F);
+        expect_status(3, 32'h0, "STATUS after W1C");
+
+        enable_cell(3);
+        feed(3, last, 1);
+        score_all(1 << 3);
+      end
+    join
+    for (int c = 0; c < 3; c++) expect_status(c, 32'h0, "STATUS of a healthy cell");
+    reg_expect(RegGlobalStatus, 32'h0, "GLOBAL_STATUS");
+  endtask
+
+  // ===========================================================================
+  // reconfig
+  // ===========================================================================
+
+  localparam int unsigned ChainMax = 5;
+
+  // Same rule as check_record, without reporting.
+  function automatic bit record_matches(input logic [RecW-1:0] got, input int got_beats,
+                                        input logic [RecW-1:0] want, input int want_beats,
+                                        input int nbits, input real model[LlrSlots]);
+    if (got_beats != want_beats || got[63:0] != want[63:0]) return 1'b0;
+    for (int n = 8 + nbits; n < 16 * want_beats; n++) if (rec_byte(got, n) != 8'h00) return 1'b0;
+    for (int k = 0; k < nbits; k++) begin
+      real rtl;
+      real ref_value;
+      real bound;
+      if (want[31:24] != 8'h00) begin
+        if (rec_byte(got, 8 + k) != 8'h00) return 1'b0;
+        continue;
+      end
+      rtl = real'($signed(rec_byte(got, 8 + k))) / 4.0;
+      ref_value = saturate_llr(model[k]);
+      bound = LlrAbsTol + LlrRelTol * ((ref_value < 0.0) ? -ref_value : ref_value);
+      if (rtl - ref_value > bound || ref_value - rtl > bound) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic test_reconfig();
+    phase_t p;
+    int chain[ChainMax][4];
+    int links;
+    int fd;
+    logic [RecW-1:0] recs[ChainMax][$];
+    int beats[ChainMax][$];
+    int nbits[ChainMax][$];
+    real llrs[ChainMax][$];
+    int last_beat[$];
+    int value;
+    int switch_beat;
+    int used[ChainMax];
+    read_phases();
+    u_src.gap_pct = 30;
+    u_sink.ready_pct = 80;
+    u_sink.grant_gap_pct = 30;
+    p = find_phase(1, 0);
+    links = p.configs;
+    switch_beat = -1;
+
+    fd = $fopen({phase_stem(p), "_cfg.txt"}, "r");
+    for (int j = 0; j < links; j++) begin
+      void'($fscanf(fd, "%d %d %d %d\n", chain[j][0], chain[j][1], chain[j][2], chain[j][3]));
+      read_records($sformatf("%s_a%0d", phase_stem(p), j), recs[j], beats[j], nbits[j], llrs[j]);
+      used[j] = 0;
+    end
+    $fclose(fd);
+    fd = $fopen({phase_stem(p), "_last.txt"}, "r");
+    while ($fscanf(fd, "%d\n", value) == 1) last_beat.push_back(value);
+    $fclose(fd);
+
+    foreach (phases[i]) begin
+      program_cell(phases[i].cell_id, phases[i], 1, 256 * i, 256, 256 * i, 256);
+      load_dcredit(phases[i].cell_id, 32);
+      enable_cell(phases[i].cell_id);
+      u_sink.auto_return[phases[i].cell_id] = 1'b1;
+      if (phases[i].cell_id != 1) feed(phases[i].cell_id, phases[i], 1);
+    end
+    push_input(1, p, 1);
+
+    fork
+      score_all(32'h5);
+      begin
+        // registers change in the order of the chain
+        wait_records(1, 64);
+        reg_write(cell_reg(1, CellClip), 32'(chain[links-1][3]));
+        reg_write(cell_reg(1, CellOrder), 32'(chain[links-1][2]));
+        reg_write(cell_reg(1, CellK), 32'(chain[links-1][1]));
+        reg_write(cell_reg(1, CellMod), 32'(chain[links-1][0]));
+        switch_beat = u_src.sent[1];
+        $display("cell 1 reconfigured after %0d input beats", switch_beat);
+      end
+      begin
+        int link;
+        link = 0;
+        for (int number = 0; number < p.records; number++) begin
+          logic [RecW-1:0] got;
+          int got_beats;
+          int found;
+          while (!(u_sink.rec_q[1].size() != 0)) @(posedge clk);
+          got = u_sink.rec_q[1].pop_front();
+          got_beats = u_sink.rec_beats_q[1].pop_front();
+          found = -1;
+          for (int j = links - 1; j >= link; j--) begin
+            real model[LlrSlots];
+            for (int k = 0; k < LlrSlots; k++) model[k] = llrs[j][number*LlrSlots+k];
+            if (record_matches(got, got_beats, recs[j][number], beats[j][number], nbits[j][number],
+                               model)) begin
+              found = j;
+            end
+          end
+          if (found < 0) begin
+            fail($sformatf("cell 1 record %0d (byte 5 0x%02h) matches no configuration from %0d on",
+                           number, rec_byte(got, 5), link));
+            continue;
+          end
+          link = found;
+          used[link]++;
+          if (switch_beat >= 0 && last_beat[number] >= switch_beat && link != links - 1) begin
+            fail($sformatf("cell 1 record %0d: vector sent after the last write used configuration %0d",
+                           number, link));
+          end
+        end
+      end
+    join
+    for (int j = 0; j < links; j++) begin
+      $display("cell 1: %0d records with configuration %0d (mod %0d K %0d order %0d clip %0d)",
+               used[j], j, chain[j][0], chain[j][1], chain[j][2], chain[j][3]);
+    end
+    if (used[0] == 0 || used[links-1] == 0) fail("cell 1 did not run both the old and the new configuration");
+    for (int c = 0; c < 3; c++) expect_status(c, 32'h0, "STATUS");
+  endtask
+
+  // ===========================================================================
+  // reset_midtraffic
+  // ===========================================================================
+
+  int first_in_edge;
+  int first_dcredit_edge;
+  int first_ar_edge;
+  bit edge_ready_checked = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && since_reset < 16) begin
+      if (in_req.tvalid && in_rsp.tready && first_in_edge < 0) first_in_edge = since_reset + 1;
+      if (dcredit_req.valid && dcredit_rsp.ready && first_dcredit_edge < 0) begin
+        first_dcredit_edge = since_reset + 1;
+      end
+      if (axil_req.ar_valid && axil_rsp.ar_ready && first_ar_edge < 0) first_ar_edge = since_reset + 1;
+      if (since_reset == ResetQuietEdges && !edge_ready_checked) begin
+        edge_ready_checked = 1'b1;
+        if (!in_rsp.tready || !dcredit_rsp.ready) begin
+          fail($sformatf("first edge allowed after reset: tready %0d, dcredit ready %0d",
+                         in_rsp.tready, dcredit_rsp.ready));
+        end
+      end
+    end
+  end
+
+  task automatic test_reset_midtraffic();
+    phase_t earlier[4];
+    phase_t later[4];
+    int number[4];
+    logic [31:0] data;
+    logic [1:0] resp;
+    read_phases();
+    u_src.gap_pct = 5;
+    u_src.credit_stall_pct = 20;
+    u_sink.ready_pct = 80;
+    u_sink.grant_gap_pct = 10;
+    for (int c = 0; c < 4; c++) begin
+      earlier[c] = find_phase(c, 0);
+      later[c] = find_phase(c, 1);
+      program_cell(c, earlier[c], 1, 256 * c, 256, 256 * c, 256);
+      load_dcredit(c, 32);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+      feed(c, earlier[c], 1);
+    end
+    // reset while both streams carry a beat and input is still queued
+    while (u_sink.received[0] + u_sink.received[1] + u_sink.received[2] + u_sink.received[3] < 150) begin
+      @(posedge clk);
+    end
+    for (int tries = 0; tries < 2000; tries++) begin
+      @(negedge clk);
+      if (in_req.tvalid && out_req.tvalid) break;
+    end
+    $display("reset with %0d input beats sent, credit valid %0d, output valid %0d, dcredit valid %0d",
+             u_src.sent[0] + u_src.sent[1] + u_src.sent[2] + u_src.sent[3], credit_req.valid,
+             out_req.tvalid, dcredit_req.valid);
+    if (!in_req.tvalid || !out_req.tvalid) fail("a stream idle at the reset");
+
+    // records before the reset are the head of each stream
+    first_in_edge = -1;
+    first_dcredit_edge = -1;
+    first_ar_edge = -1;
+    edge_ready_checked = 1'b0;
+    rst_n = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      number[c] = 0;
+      score_prefix(c, number[c]);
+      $display("cell %0d: %0d records before the reset", c, number[c]);
+      clear_expected(c);
+      u_src.hold_for_init(c);
+      u_sink.clear_counts(c);
+      u_sink.auto_return[c] = 1'b0;
+    end
+
+    // requests waiting on every port at the release
+    u_src.gap_pct = 0;
+    u_sink.grant_gap_pct = 0;
+    u_src.ignore_credits[NumDest-1] = 1'b1;
+    u_src.push_beat(NumDest - 1, DestW'(NumDest - 1), 1'b1, '1);
+    u_sink.grant(0, 5);
+    repeat (3) @(posedge clk);
+    fork
+      u_axil.read_now(RegId, data, resp);
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    u_src.ignore_credits[NumDest-1] = 1'b0;
+    if (resp != AxiRespOkay || data != IdValue) begin
+      fail($sformatf("ID read across reset: 0x%08h resp %0d", data, resp));
+    end
+    $display("first transfers after reset at edges: input %0d, downstream credit %0d, AXI4-Lite AR %0d",
+             first_in_edge, first_dcredit_edge, first_ar_edge);
+    if (first_in_edge != ResetQuietEdges + 1 || first_dcredit_edge != ResetQuietEdges + 1) begin
+      fail("input or downstream credit transfer not at the first edge allowed after reset");
+    end
+    if (first_ar_edge <= ResetQuietEdges) fail("AR accepted inside the reset window");
+
+    // state after reset
+    reg_expect(RegGlobalStatus, 32'h1, "GLOBAL_STATUS.DROP from the beat held across reset");
+    reg_write(RegGlobalStatus, 32'h1);
+    reg_expect(cell_reg(0, CellDcredit), 32'd5, "DCREDIT of the message held across reset");
+    for (int c = 0; c < NumCells; c++) begin
+      reg_expect(cell_reg(c, CellState), 32'(CellDisabled), "STATE after reset");
+      expect_status(c, 32'h0, "STATUS after reset");
+      reg_expect(cell_reg(c, CellServed), 32'h0, "SERVED after reset");
+    end
+
+    // reload, reprogram and resume
+    for (int c = 0; c < 4; c++) begin
+      program_cell(c, later[c], 1, 256 * c, 256, 256 * c, 256);
+      load_dcredit(c, 32);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+      feed(c, later[c], 1);
+    end
+    score_all(32'hF);
+    for (int c = 0; c < 4; c++) begin
+      reg_expect(cell_reg(c, CellServed), 32'(later[c].records), "SERVED after the reset");
+      expect_status(c, 32'h0, "STATUS");
+    end
+  endtask
+
+  // ===========================================================================
+  // throughput_64qam
+  // ===========================================================================
+
+  task automatic throughput_run(input phase_t p, input int cells, input int repeats,
+                                input int in_size, input string name, input string condition,
+                                input real target);
+    int from;
+    int total;
+    int mask;
+    real rate;
+    mask = (1 << cells) - 1;
+    for (int c = 0; c < cells; c++) begin
+      program_cell(c, p, 1, in_size * c, in_size, in_size * c, in_size);
+      load_dcredit(c, 4096);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+    end
+    from = rec_log_cycle.size();
+    for (int c = 0; c < cells; c++) feed(c, p, repeats);
+    total = cells * repeats * p.records;
+    score_all(mask);
+    rate = log_rate(from, mask, total / 8, total * 3 / 4);
+    figure(name, rate, "vectors/cycle", $sformatf("%s, records %0d..%0d of %0d", condition,
+                                                  total / 8, total / 8 + total * 3 / 4, total));
+    if (rate < target) fail($sformatf("%s: %0.4f vectors/cycle, target %0.4f", name, rate, target));
+    for (int c = 0; c < cells; c++) begin
+      expect_status(c, 32'h0, "STATUS");
+      flush_cell(c, 1'b1);
+      u_sink.auto_return[c] = 1'b0;
+    end
+  endtask
+
+  task automatic test_throughput_64qam();
+    logic [31:0] build;
+    read_phases();
+    quiet_streams();
+    throughput_run(find_phase(0, 0), 2, 4, 512, "throughput_64qam_tile256",
+                   "2 cells, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 256", 0.25);
+    throughput_run(find_phase(1, 1), 4, 2, 256, "throughput_64qam_tile32",
+                   "4 cells, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 32", 0.25);
+    throughput_run(find_phase(2, 2), 2, 2, 512, "throughput_256qam_k16",
+                   "2 cells, Nt 4, Nr 16, 256-QAM, K 16, priors and saved order, tiles of 256", 0.125);
+    reg_read(RegBuild, build);
+    if (build[23:16] < 32) $display("SKIP throughput_256qam_k32: K_MAX is %0d in this build", build[23:16]);
+  endtask
+
+  // ===========================================================================
+  // fairness
+  // ===========================================================================
+
+  localparam int unsigned FairWindow = 8192;
+  localparam int unsigned FairSkip = 512;
+  localparam int FairWeight[5] = '{4, 2, 1, 1, 1};
+  localparam int FairTiles[4] = '{26, 13, 6, 6};
+  localparam int FairRing[5] = '{448, 224, 112, 112, 64};
+  localparam int FairBase[5] = '{0, 448, 672, 784, 896};
+
+  // Share of every cell over every window of FairWindow records of cells 0-3.
+  task automatic fairness_windows(input int from, input longint unsigned end_cycle, input string label);
+    int cells[$];
+    int count[4];
+    real worst[4];
+    int first;
+    first = -1;
+    for (int i = from; i < rec_log_cycle.size() && rec_log_cycle[i] <= end_cycle; i++) begin
+      if (rec_log_cell[i] > 3) continue;
+      if (first < 0) first = i;
+      cells.push_back(rec_log_cell[i]);
+    end
+    if (cells.size() < FairSkip + FairWindow) begin
+      fail($sformatf("%s: %0d records while every cell was backlogged, %0d needed", label, cells.size(),
+                     FairSkip + FairWindow));
+      return;
+    end
+    for (int c = 0; c < 4; c++) begin
+      count[c] = 0;
+      worst[c] = 0.0;
+    end
+    for (int i = FairSkip; i < FairSkip + FairWindow; i++) count[cells[i]]++;
+    for (int head = FairSkip; ; head++) begin
+      for (int c = 0; c < 4; c++) begin
+        real deviation;
+        deviation = real'(count[c]) / real'(FairWindow) - real'(FairWeight[c]) / 8.0;
+        if (deviation < 0.0) deviation = -deviation;
+        if (deviation > worst[c]) worst[c] = deviation;
+      end
+      if (head + FairWindow >= cells.size()) break;
+      count[cells[head]]--;
+      count[cells[head+FairWindow]]++;
+    end
+    for (int c = 0; c < 4; c++) begin
+      figure($sformatf("fairness_%s_cell%0d_worst_deviation", label, c), 100.0 * worst[c], "%",
+             $sformatf("weight %0d of 8, windows of %0d vectors over %0d records, target <= 2", FairWeight[c],
+                       FairWindow, cells.size() - FairSkip));
+      if (worst[c] > 0.02) fail($sformatf("%s: cell %0d share deviates %0.2f%%", label, c, 100.0 * worst[c]));
+    end
+  endtask
+
+  task automatic fairness_run(input phase_t p, input string label, output real rate);
+    int from;
+    longint unsigned end_cycle;
+    from = rec_log_cycle.size();
+    for (int c = 0; c < 4; c++) begin
+      feed(c, p, FairTiles[c] * 256 / p.records);
+      watch_drain[c] = 1'b1;
+    end
+    score_all(32'hF);
+    end_cycle = drained_cycle[0];
+    for (int c = 1; c < 4; c++) if (drained_cycle[c] < end_cycle) end_cycle = drained_cycle[c];
+    fairness_windows(from, end_cycle, label);
+    rate = log_rate(from, 32'hF, FairSkip, FairWindow);
+  endtask
+
+  task automatic test_fairness();
+    phase_t wide;
+    phase_t narrow;
+    real base_rate;
+    real narrow_rate;
+    real stall_rate;
+    real cost;
+    int from;
+    int held;
+    read_phases();
+    quiet_streams();
+    wide = find_phase(0, 0);
+    narrow = find_phase(1, 1);
+    $display("the interface document gives no output ring rule, so output rings follow the weights");
+    for (int c = 0; c < 5; c++) begin
+      program_cell(c, wide, FairWeight[c], FairBase[c], FairRing[c], FairBase[c], FairRing[c]);
+      load_dcredit(c, (c < 4) ? 4096 : 16);
+      enable_cell(c);
+      u_sink.auto_return[c] = (c < 4);
+    end
+
+    fairness_run(wide, "tile256", base_rate);
+    fairness_run(narrow, "tile32", narrow_rate);
+
+    // a fifth cell whose output stalls
+    push_input(4, wide, 4);
+    expect_phase(4, wide, 4);
+    wait_records(4, 1);
+    do begin
+      held = u_sink.received[4];
+      u_axil.idle(2000);
+    end while (u_sink.received[4] != held);
+    from = rec_log_cycle.size();
+    for (int c = 0; c < 4; c++) feed(c, wide, FairTiles[c] / 2);
+    score_all(32'hF);
+    stall_rate = log_rate(from, 32'hF, FairSkip, 2 * FairWindow / 3);
+    cost = 1.0 - stall_rate / base_rate;
+    figure("fairness_base_rate", base_rate, "vectors/cycle", "cells 0-3, 64-QAM K 16, tiles of 256");
+    figure("fairness_stall_rate", stall_rate, "vectors/cycle", "cells 0-3 with cell 4 output stalled");
+    figure("fairness_stall_cost", 100.0 * cost, "%", "target <= 2");
+    if (cost > 0.02) fail($sformatf("a stalled fifth cell costs the others %0.2f%%", 100.0 * cost));
+    begin
+      int number;
+      number = 0;
+      score_prefix(4, number);
+      flush_cell(4, 1'b1);
+      score_prefix(4, number);
+      clear_expected(4);
+    end
+    for (int c = 0; c < 5; c++) expect_status(c, 32'h0, "STATUS");
+  endtask
+
+  // ===========================================================================
+  // start_latency
+  // ===========================================================================
+
+  localparam int unsigned LatencyTrials = 6;
+  localparam int unsigned LatencyTarget = 4096;
+
+  task automatic probe_latency(input phase_t probe, output longint latency);
+    int earlier;
+    longint unsigned eligible;
+    earlier = u_sink.received[7];
+    feed(7, probe, 1);
+    while (!(u_src.backlog(7) == 0)) @(posedge clk);
+    repeat (2) @(posedge clk);
+    eligible = last_in_cycle[7];
+    while (!(u_sink.received[7] > earlier)) @(posedge clk);
+    latency = longint'(cycle) - longint'(eligible);
+    score_all(1 << 7);
+  endtask
+
+  task automatic test_start_latency();
+    phase_t load;
+    phase_t probe;
+    longint idle;
+    longint latency;
+    longint worst;
+    int number;
+    read_phases();
+    quiet_streams();
+    load = find_phase(0, 0);
+    probe = find_phase(7, 1);
+    for (int c = 0; c < NumCells; c++) begin
+      program_cell(c, load, 1, 128 * c, 128, 128 * c, 128);
+      load_dcredit(c, 4096);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+    end
+
+    probe_latency(probe, idle);
+    figure("start_latency_idle", real'(idle), "cycles", "cell 7 alone, last input beat to first output beat");
+
+    for (int c = 0; c < 7; c++) feed(c, load, 4);
+    while (!(u_sink.received[0] >= 256)) @(posedge clk);
+    worst = 0;
+    for (int trial = 0; trial < LatencyTrials; trial++) begin
+      probe_latency(probe, latency);
+      latency -= idle;
+      $display("trial %0d: start latency %0d cycles", trial, latency);
+      if (latency > worst) worst = latency;
+      for (int c = 0; c < 7; c++) begin
+        if (u_src.backlog(c) == 0) fail($sformatf("load of cell %0d ran out in trial %0d", c, trial));
+      end
+      u_axil.idle($urandom_range(1500, 200));
+    end
+    figure("start_latency_worst", real'(worst), "cycles",
+           $sformatf("8 cells weight 1, 64-QAM K 16, %0d trials, target <= %0d", LatencyTrials,
+                     LatencyTarget));
+    if (worst > LatencyTarget) fail($sformatf("start latency %0d cycles", worst));
+
+    // records of the load so far, then the load is stopped
+    for (int c = 0; c < 7; c++) begin
+      number = 0;
+      score_prefix(c, number);
+      flush_cell(c, 1'b1);
+      score_prefix(c, number);
+      clear_expected(c);
+      expect_status(c, 32'h0, "STATUS");
+    end
+  endtask
+
+  // Watchdog in cycles for every test of this file
+  function automatic longint unsigned multi_timeout(input string name);
+    case (name)
+      "fairness": return 1_500_000;
+      "throughput_64qam", "start_latency", "isolation_stall": return 600_000;
+      default: return 400_000;
+    endcase
+  endfunction
+
+  function automatic bit multi_test(input string name);
+    case (name)
+      "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
+      "reset_midtraffic", "throughput_64qam", "fairness", "start_latency": return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run_multi_test(input string name);
+    case (name)
+      "multi_cell": test_multi_cell();
+      "isolation_stall": test_isolation_stall();
+      "isolation_overrun": test_isolation_overrun();
+      "flush_reenable": test_flush_reenable();
+      "reconfig": test_reconfig();
+      "reset_midtraffic": test_reset_midtraffic();
+      "throughput_64qam": test_throughput_64qam();
+      "fairness": test_fairness();
+      "start_latency": test_start_latency();
+      default: fail({"unknown test ", name});
+    endcase
+  endtask
