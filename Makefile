@@ -9,7 +9,7 @@ TOP        := mzd_top
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 TOP_TESTS  ?= smoke_qpsk worked_example accuracy_qpsk accuracy_16qam accuracy_64qam
-EXTRA_TESTS := unit:order/run-printed
+EXTRA_TESTS := unit:order/run-printed corner:1_4_4_1 corner:8_16_32_4
 
 .PHONY: all lint test elab synth mutants model clean
 
@@ -18,9 +18,18 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# the default build, then the two corner builds that cover every limit
+BUILDS     := 8_16_16_2 1_4_4_1 8_16_32_4
+build_args = -GNumCells=$(word 1,$(subst _, ,$(1))) -GNrMax=$(word 2,$(subst _, ,$(1))) \
+             -GKMax=$(word 3,$(subst _, ,$(1))) -GNumEngines=$(word 4,$(subst _, ,$(1)))
+
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
 	slang --quiet -f $(RTL_F) --top $(TOP)
+	$(foreach b,$(BUILDS),verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) syn/mzd_build.sv \
+	    --top-module mzd_build $(call build_args,$(b)) &&) true
+	$(foreach b,$(BUILDS),slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build \
+	    $(subst -G,-G ,$(call build_args,$(b))) &&) true
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -19,6 +19,10 @@ run_one() {
     [ "$unit" != "$name" ] && target="${name#*/}"
     make --no-print-directory -f "dv/unit/$unit/unit.mk" BUILD="$build/unit/$unit" $target \
       >"$log" 2>&1
+  elif [ "$kind" = corner ]; then
+    local values=(${name//_/ })
+    make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb_$name" CORNER="$name" \
+      TEST="corner_${values[1]}_${values[2]}" run >"$log" 2>&1
   else
     local target=run
     # accuracy cases are scored after the run

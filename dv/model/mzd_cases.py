@@ -208,6 +208,32 @@ def smoke_qpsk(rng):
     return [cell], []
 
 
+def corner(rng, nr_max, k_max):
+    """One cell at 16-QAM with K = K_MAX and Nr up to NR_MAX, for build corners."""
+    cell = Cell(cell=0, mod=1, k=k_max, order=0, clip=mm.CLIP_RESET)
+    b = 2
+    for tile in range(4):
+        nt = int(rng.integers(1, 5))
+        nr = int(rng.integers(nt, nr_max + 1)) if tile else nr_max
+        nt = min(nt, nr)
+        count = int(rng.integers(1, 65))
+        sigma2 = mm.sigma2_from_snr(float(rng.uniform(8.0, 16.0)))
+        while True:
+            h = mm.rayleigh(rng, nr, nt)
+            h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+            hr = mm.real_channel(hq)
+            if np.min(np.linalg.eigvalsh(hr.T @ hr)) > 0.05:
+                break
+        tag = 0x300 + tile
+        cell.add_packet(header_packet(h_re, h_im, count, 0, 0, tag, s2_code))
+        for index in range(count):
+            bits, y_re, y_im, yq, res = draw_vector(rng, hq, sigma2, s2_q, b, cell.k,
+                                                    cell.order, cell.clip)
+            cell.add_packet(vector_packet(y_re, y_im, 0, 0, []))
+            cell.add_record(res, index, tag, nt, b)
+    return [cell], []
+
+
 # =============================================================================
 # Worked example of the reference document
 # =============================================================================
@@ -360,6 +386,13 @@ def main():
         for line in notes:
             print(line)
         print("%s: %d records written to %s" % (args.case, records, args.out))
+        return
+    if args.case.startswith("corner"):
+        # corner_<NR_MAX>_<K_MAX>, with a fixed seed of its own
+        nr_max, k_max = (int(value) for value in args.case.split("_")[1:3])
+        cells, notes = corner(np.random.default_rng(20261 + nr_max * 64 + k_max), nr_max, k_max)
+        write_case(args.out, cells, notes)
+        print("%s: %d records written to %s" % (args.case, len(cells[0].records), args.out))
         return
     rng = np.random.default_rng(mm.SEEDS[args.case])
     if args.case in CASES:

@@ -25,6 +25,16 @@ TB_INCLUDES = dv/tb/tb_tests_multi.svh
 MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
               reset_midtraffic throughput_64qam fairness start_latency
 
+# A build corner is CELLS_NRMAX_KMAX_ENGINES, such as CORNER=1_4_4_1
+CORNER ?=
+ifneq ($(CORNER),)
+CORNER_VALUES    = $(subst _, ,$(CORNER))
+VERILATOR_FLAGS += +define+MZD_CORNER +define+MZD_CELLS=$(word 1,$(CORNER_VALUES)) \
+                   +define+MZD_NR_MAX=$(word 2,$(CORNER_VALUES)) \
+                   +define+MZD_K_MAX=$(word 3,$(CORNER_VALUES)) \
+                   +define+MZD_ENGINES=$(word 4,$(CORNER_VALUES))
+endif
+
 SIM      = $(BUILD)/obj/Vtb_top
 CASE_DIR = $(BUILD)/cases/$(TEST)
 

@@ -6,7 +6,17 @@ module tb_top;
 
   import mzd_pkg::*;
 
+  // build corners come in through defines, the default build otherwise
+`ifdef MZD_CORNER
+  localparam mzd_cfg_t Cfg = '{
+      num_cells: `MZD_CELLS,
+      nr_max: `MZD_NR_MAX,
+      k_max: `MZD_K_MAX,
+      num_engines: `MZD_ENGINES
+  };
+`else
   localparam mzd_cfg_t Cfg = MzdCfgDefault;
+`endif
   localparam int unsigned NumCells = Cfg.num_cells;
   localparam int unsigned NumDest = 1 << DestW;
   localparam int unsigned RecW = OutBeatW * RecBeatsMax;
@@ -577,7 +587,7 @@ module tb_top;
 
     bring_up();
     case (test_name)
-      "smoke_qpsk": test_smoke_qpsk();
+      "smoke_qpsk", "corner_4_4", "corner_16_32": test_smoke_qpsk();
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
       default: run_multi_test(test_name);

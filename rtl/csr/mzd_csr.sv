@@ -81,6 +81,7 @@ module mzd_csr
   localparam int unsigned StatusW = 6;
 
   localparam int unsigned IrqW = CellsLimit + 1;
+  localparam int unsigned CellIdxW = (NumCells > 1) ? $clog2(NumCells) : 1;
   localparam int unsigned CounterW = 32;
   localparam int unsigned EventsW = 3;
 
@@ -205,15 +206,16 @@ module mzd_csr
   logic enable_allowed;
 
   always_comb begin
-    enable_allowed = ring_fits(in_ring_q[write_cell]) && ring_fits(out_ring_q[write_cell]) &&
-        (in_ring_q[write_cell].size >= RingSizeW'(InRingMin)) &&
-        (out_ring_q[write_cell].size >= RingSizeW'(OutRingMin));
+    enable_allowed = ring_fits(in_ring_q[CellIdxW'(write_cell)]) &&
+        ring_fits(out_ring_q[CellIdxW'(write_cell)]) &&
+        (in_ring_q[CellIdxW'(write_cell)].size >= RingSizeW'(InRingMin)) &&
+        (out_ring_q[CellIdxW'(write_cell)].size >= RingSizeW'(OutRingMin));
     for (int unsigned other = 0; other < NumCells; other++) begin
       if (CellW'(other) != write_cell && cell_state_i[other] != CellDisabled) begin
         if (overlaps(
-                in_ring_q[write_cell], in_ring_q[other]
+                in_ring_q[CellIdxW'(write_cell)], in_ring_q[other]
             ) || overlaps(
-                out_ring_q[write_cell], out_ring_q[other]
+                out_ring_q[CellIdxW'(write_cell)], out_ring_q[other]
             )) begin
           enable_allowed = 1'b0;
         end
@@ -228,7 +230,7 @@ module mzd_csr
   mzd_cell_state_e write_state;
 
   always_comb begin
-    write_state = cell_state_i[write_cell];
+    write_state = cell_state_i[CellIdxW'(write_cell)];
     write_value = '0;
     write_ring  = '0;
     write_error = 1'b0;
@@ -252,18 +254,21 @@ module mzd_csr
         end
         OffMod, OffOrder, OffClip, OffStatus: write_error = 1'b0;
         OffK: begin
-          write_value = merge(32'(k_q[write_cell]), w_data_q, write_mask);
+          write_value = merge(32'(k_q[CellIdxW'(write_cell)]), w_data_q, write_mask);
           write_error = (write_value[KW-1:0] == '0) || (write_value > 32'(Cfg.k_max));
         end
         OffWeight: begin
-          write_value = merge(32'(weight_q[write_cell]), w_data_q, write_mask);
+          write_value = merge(32'(weight_q[CellIdxW'(write_cell)]), w_data_q, write_mask);
           write_error = (write_value == '0) || (write_value > 32'(WeightMax));
         end
         OffInRing, OffOutRing: begin
           if (write_offset == OffInRing) begin
             write_value = merge(
               {
-                5'd0, in_ring_q[write_cell].size, 6'd0, in_ring_q[write_cell].base
+                5'd0,
+                in_ring_q[CellIdxW'(write_cell)].size,
+                6'd0,
+                in_ring_q[CellIdxW'(write_cell)].base
               },
               w_data_q,
               write_mask
@@ -271,7 +276,10 @@ module mzd_csr
           end else begin
             write_value = merge(
               {
-                5'd0, out_ring_q[write_cell].size, 6'd0, out_ring_q[write_cell].base
+                5'd0,
+                out_ring_q[CellIdxW'(write_cell)].size,
+                6'd0,
+                out_ring_q[CellIdxW'(write_cell)].base
               },
               w_data_q,
               write_mask
@@ -282,7 +290,7 @@ module mzd_csr
           write_error = (write_state != CellDisabled) || !ring_fits(write_ring);
         end
         OffDcredit: begin
-          write_value = merge(32'(dcredit_count_i[write_cell]), w_data_q, write_mask);
+          write_value = merge(32'(dcredit_count_i[CellIdxW'(write_cell)]), w_data_q, write_mask);
           write_error = (write_state != CellDisabled);
         end
         default: write_error = 1'b1;
@@ -507,10 +515,11 @@ module mzd_csr
   // ===========================================================================
 
   always_comb begin
+    // small builds index their cells with fewer bits than an address carries
     // verilator lint_off UNUSEDSIGNAL
     logic [AxilAddrW-1:0] relative;
-    // verilator lint_on UNUSEDSIGNAL
     logic [CellW-1:0] read_cell;
+    // verilator lint_on UNUSEDSIGNAL
     logic [CellOffsetW-1:0] offset;
     relative = ar_addr_q - AxilAddrW'(CellBase);
     read_cell = relative[CellOffsetW+:CellW];
@@ -534,22 +543,27 @@ module mzd_csr
     end else begin
       unique case (offset)
         OffCtrl: begin
-          read_data[0] = (cell_state_i[read_cell] == CellActive) || (cell_state_i[read_cell] == CellFaulted);
-          read_data[1] = (cell_state_i[read_cell] == CellFlushing);
+          read_data[0] = (cell_state_i[CellIdxW'(read_cell)] == CellActive) || (cell_state_i[CellIdxW'(read_cell)] == CellFaulted);
+          read_data[1] = (cell_state_i[CellIdxW'(read_cell)] == CellFlushing);
         end
-        OffState: read_data = 32'(cell_state_i[read_cell]);
-        OffMod: read_data = 32'(mod_q[read_cell]);
-        OffK: read_data = 32'(k_q[read_cell]);
-        OffOrder: read_data = 32'(order_q[read_cell]);
-        OffClip: read_data = 32'(clip_q[read_cell]);
-        OffWeight: read_data = 32'(weight_q[read_cell]);
-        OffInRing: read_data = {5'd0, in_ring_q[read_cell].size, 6'd0, in_ring_q[read_cell].base};
+        OffState: read_data = 32'(cell_state_i[CellIdxW'(read_cell)]);
+        OffMod: read_data = 32'(mod_q[CellIdxW'(read_cell)]);
+        OffK: read_data = 32'(k_q[CellIdxW'(read_cell)]);
+        OffOrder: read_data = 32'(order_q[CellIdxW'(read_cell)]);
+        OffClip: read_data = 32'(clip_q[CellIdxW'(read_cell)]);
+        OffWeight: read_data = 32'(weight_q[CellIdxW'(read_cell)]);
+        OffInRing:
+        read_data = {
+          5'd0, in_ring_q[CellIdxW'(read_cell)].size, 6'd0, in_ring_q[CellIdxW'(read_cell)].base
+        };
         OffOutRing:
-        read_data = {5'd0, out_ring_q[read_cell].size, 6'd0, out_ring_q[read_cell].base};
-        OffDcredit: read_data = 32'(dcredit_count_i[read_cell]);
-        OffStatus: read_data = 32'(status_q[read_cell]);
-        OffServed: read_data = served_q[read_cell];
-        OffErrors: read_data = errors_q[read_cell];
+        read_data = {
+          5'd0, out_ring_q[CellIdxW'(read_cell)].size, 6'd0, out_ring_q[CellIdxW'(read_cell)].base
+        };
+        OffDcredit: read_data = 32'(dcredit_count_i[CellIdxW'(read_cell)]);
+        OffStatus: read_data = 32'(status_q[CellIdxW'(read_cell)]);
+        OffServed: read_data = served_q[CellIdxW'(read_cell)];
+        OffErrors: read_data = errors_q[CellIdxW'(read_cell)];
         default: read_error = 1'b1;
       endcase
     end

@@ -40,6 +40,7 @@ module mzd_prep
   // ---------------------------------------------------------------------------
   // Constants and types
   // ---------------------------------------------------------------------------
+  localparam int unsigned CellIdxW = (NumCells > 1) ? $clog2(NumCells) : 1;
   localparam int unsigned ChanBeats = HdrBeatsMax - 1;
   localparam int unsigned BeatIdxW = $clog2(HdrBeatsMax);
   localparam int unsigned InFlightW = 2;
@@ -102,7 +103,7 @@ module mzd_prep
       end
     end
     if (push_valid && queue_ready) begin
-      push_mask[push_cell] = 1'b1;
+      push_mask[CellIdxW'(push_cell)] = 1'b1;
     end
   end
 
@@ -147,7 +148,7 @@ module mzd_prep
   // A cell taken from the queue is skipped when it lost its header or slot
   // while waiting, for example after a flush.
   assign queue_pop = (front_q == StIdle) && queue_valid;
-  assign take = queue_pop && hdr_avail_i[queue_cell] && slot_free_i[queue_cell];
+  assign take = queue_pop && hdr_avail_i[CellIdxW'(queue_cell)] && slot_free_i[CellIdxW'(queue_cell)];
   assign beat_take = (front_q == StReceive) && hdr_beat_valid_i;
   assign header_beat = beat_take && (beat_idx_q == '0);
 
@@ -595,7 +596,7 @@ module mzd_prep
 
   a_take_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_take_valid_o |-> hdr_avail_i[slot_take_cell_o] && slot_free_i[slot_take_cell_o]);
+      slot_take_valid_o |-> hdr_avail_i[CellIdxW'(slot_take_cell_o)] && slot_free_i[CellIdxW'(slot_take_cell_o)]);
 
   a_queue_never_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid |-> queue_ready);
@@ -607,7 +608,7 @@ module mzd_prep
 
   a_in_flight_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take |-> in_flight_q[slot_take_cell_o] != '1);
+      take |-> in_flight_q[CellIdxW'(slot_take_cell_o)] != '1);
 
   a_done_after_solve :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_done_valid_o |-> !solve_busy);
