@@ -530,6 +530,10 @@
         u_src.ignore_credits[3] = 1'b1;
         reg_write(cell_reg(3, CellCtrl), 32'h2);
         wait_state(3, CellDisabled);
+
+        // The source can empty its queue while the flush runs, so more beats
+        // are queued to be sure some reach the disabled cell.
+        push_input(3, late, 1);
         do begin
           u_axil.idle(20);
           reg_read(cell_reg(3, CellStatus), data);
@@ -844,6 +848,10 @@
     quiet_streams();
     throughput_run(find_phase(0, 0), 2, 4, 512, "throughput_64qam_tile256",
                    "2 cells, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 256", 0.25);
+    // one cell whose ring holds a whole tile, so the next header arrives early
+    throughput_run(find_phase(0, 0), 1, 4, 1024, "throughput_64qam_tile256_ring1024",
+                   "1 cell, ring of 1,024 beats, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 256",
+                   0.25);
     throughput_run(find_phase(1, 1), 4, 2, 256, "throughput_64qam_tile32",
                    "4 cells, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 32", 0.25);
     throughput_run(find_phase(2, 2), 2, 2, 512, "throughput_256qam_k16",
