@@ -43,7 +43,7 @@ test-unit-%:
 	$(MAKE) -f dv/unit/$*/unit.mk BUILD=$(BUILD)/unit/$*
 
 test-top-%:
-	$(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD)/tb TEST=$*
+	$(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD)/tb TEST=$* $(if $(filter accuracy_%,$*),accuracy,run)
 
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis
@@ -52,8 +52,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
+SYNTH_TOP ?= mzd_top
+
 synth:
-	bash syn/synth.sh $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth_$(SYNTH_TOP) $(SYNTH_TOP)
 
 # -----------------------------------------------------------------------------
 # Mutants

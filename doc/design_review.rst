@@ -12,8 +12,8 @@ Design Review
 The plan was reviewed before design work by reviewers who had no part in it and
 worked concrete cases through it. A second reading of the plan added the cases
 S1 to S5. Each row gives the failing case, its severity, the fix that the design
-carries and the test or run that covers it. A covering test marked "planned"
-does not exist yet and stands in the known-issues list of the README.
+carries and the test or run that covers it. Unit tests are named as
+``unit:<unit>`` with the test inside it, top-level tests as ``top:<test>``.
 
 The table lists every finding.
 
@@ -34,7 +34,8 @@ The table lists every finding.
      - A cell with undispatched input keeps its deficit (capped at 32 x weight
        + 31) while blocked by its own rings, context or a partial job. The turn
        waits while no engine slot is free. Rings are sized by weight.
-     - ``unit:sched`` (fairness and deficit cases)
+     - ``unit:sched`` (``sched_deficit_keep``, ``sched_dwrr_fairness``),
+       ``top:fairness``
    * - R2
      - A 64-beat output ring works at 64-QAM, then the cell switches to 256-QAM
        and a 32-vector job needs 96 beats, so the cell never becomes eligible.
@@ -43,7 +44,8 @@ The table lists every finding.
      - Job size is min(32, left in tile, floor(output ring / record beats),
        remaining deficit). "Input full" means less room than one vector
        packet. Enable refuses rings below the minimum sizes.
-     - ``unit:sched`` (ring-limited job size), ``unit:csr`` (minimum rings)
+     - ``unit:sched`` (``sched_mod_change``, ``sched_job_size``),
+       ``unit:csr`` (``enable_checks``)
    * - R3
      - FLUSH arrives while prep works on the cell's tile. The flush completes,
        the cell is re-enabled, and prep then writes the old tile into the new
@@ -51,14 +53,14 @@ The table lists every finding.
      - Serious
      - A flush completes only when neither prep nor any engine holds work of
        the cell, and prep results for a flushing cell are discarded.
-     - ``unit:sched`` (flush waits for prep)
+     - ``unit:sched`` (``sched_flush``), ``top:flush_reenable``
    * - R4
      - The sink granted 64 downstream credits, the block is reset alone, the
        count returns to zero and the sink never grants again.
      - Serious
      - The per-cell downstream credit count reads and loads through DCREDIT
        while the cell is disabled.
-     - ``unit:csr`` (credit load), top-level reset test planned
+     - ``unit:csr`` (``enable_checks``), ``top:reset_midtraffic``
    * - R5
      - Nt = 2 with saved permutation [4,1,2,3,0,5,6,7]. Dimension 4 does not
        exist and Re s1 is never searched.
@@ -66,7 +68,7 @@ The table lists every finding.
      - A saved permutation is valid only if its first 2Nt entries permute 0 to
        2Nt-1 and the rest are the identity. Otherwise the vector is flagged
        with zero LLRs.
-     - ``unit:order`` (saved permutation cases)
+     - ``unit:order`` (``saved_perm``)
    * - R6
      - A cell is re-enabled while its sender still has beats in flight from
        before a reset or flush. They are counted against the new credits and
@@ -74,46 +76,48 @@ The table lists every finding.
      - Serious
      - The sender stops a cell before flush or reset and resumes only after the
        init credit message. Violating beats fault that cell alone.
-     - ``unit:ingress`` (overrun and format faults stay in one cell)
+     - ``unit:ingress`` (``ingress_overrun``), ``top:isolation_overrun``,
+       ``top:flush_reenable``, ``top:reset_midtraffic``
    * - R7
      - The Cholesky needs about 244 products per vector. With 25 multipliers
        the interval is 10 cycles, not 8.
      - Serious
      - mzd_chol is budgeted at about 40 multipliers and accepts one vector
        every 8 cycles.
-     - ``unit:chol`` (interval measurement)
+     - ``unit:chol`` (``interval``)
    * - R8
      - A 16-word context slot cannot hold Hr', G, A and the reciprocals.
      - Serious
      - 32 words of 256 bits per slot. The per-job stream is 25 words and is
        hidden behind the running job.
-     - ``unit:sched``, ``unit:order`` (back-to-back jobs)
+     - ``unit:order`` (``interval_64qam``), ``top:throughput_64qam``
+       (figure ``throughput_64qam_tile32``)
    * - R9
      - Prep at 256 cycles per tile halves throughput with 32-vector tiles.
      - Serious
      - Prep overlaps the Gram matrix of one tile with the LDL solve of the
        previous one and takes a tile every 128 cycles at Nr = 16, serving cells
        in the order they became ready.
-     - ``unit:prep`` (cycles per tile and arrival order)
+     - ``unit:prep`` (``prep_rate``, ``prep_order``)
    * - R10
      - All weights at 4 give turns of 159 vectors and a start latency near
        4,700 cycles.
      - Minor
      - The start-latency target applies at reset register values (weight 1)
        at 64-QAM. The scheduler section gives the bound for other weights.
-     - ``unit:sched`` (start latency)
+     - ``unit:sched`` (``sched_start_latency``), ``top:start_latency``
    * - R11
      - One cell sends 4-vector tiles into a 1,024-beat ring and overflows a
        small tile descriptor queue.
      - Serious
      - No tile queue. The ingress counts complete headers and vectors, and
        each next header is found at the end of the previous tile.
-     - ``unit:ingress`` (ring of tiny tiles)
+     - ``unit:ingress`` (``ingress_small_tiles``)
    * - R12
      - K = 32 with 256-QAM gives II = 32, a quarter of the target rate.
      - Minor
      - None needed. Both allowances of the requirements apply.
-     - ``unit:tree`` (interval per K and modulation)
+     - ``unit:tree`` (``rate_k32_256qam`` in the K_MAX 32 build)
    * - S1
      - Weights 4:2:1:1 with 32-vector tiles. Two context slots per cell run
        dry during a weight-4 turn because the next tile needs about 256 cycles
@@ -121,7 +125,8 @@ The table lists every finding.
      - Serious
      - Four context slots per cell (CtxSlots), so a full weight-4 turn of
        32-vector tiles is prepared ahead. The context RAM grows to 1,024 words.
-     - Top-level fairness test with 32-vector tiles planned
+     - ``top:fairness`` with 32-vector tiles, a known failure at 2.124
+       points for the weight-2 cell
    * - S2
      - FLUSH waits only for prep and the engines. A record already half sent,
        or a vector still in the LLR pipeline, is cut or written into a ring
@@ -130,7 +135,7 @@ The table lists every finding.
      - A flush also waits until the cell has no dispatched job that is not
        retired (retirement follows the last record write) and no record is
        partly sent on the output.
-     - ``unit:sched`` (flush waits for outstanding jobs and drain)
+     - ``unit:sched`` (``sched_flush``), ``unit:llr`` (``llr_flush``)
    * - S3
      - Clearing ENABLE on an active cell was undefined. The cell could be
        re-enabled over unread input, or its rings given to another cell while
@@ -138,7 +143,7 @@ The table lists every finding.
      - Serious
      - Clearing ENABLE starts a flush. Partition, overlap, credit-load and
        enable checks treat the cell as enabled until it is DISABLED.
-     - ``unit:csr`` (enable checks)
+     - ``unit:csr`` (``enable_checks``)
    * - S4
      - Tiles of 33 vectors at weight 1 give jobs of 32 and 1. Deficit carry
        lets the cell take 33 vectors per turn for 31 turns, 3% above its
@@ -146,11 +151,11 @@ The table lists every finding.
      - Serious
      - The next job is also limited to the remaining deficit, so a backlogged
        cell gets exactly 32 x weight vectors per turn.
-     - ``unit:sched`` (job size limited by deficit)
+     - ``unit:sched`` (``sched_job_size``, ``sched_dwrr_fairness``)
    * - S5
      - A modulation change applies at a dispatch that the receiver cannot see,
        and 16-QAM and 64-QAM records at 4 layers have the same length.
      - Serious
      - Byte 5 of every record header carries the bits per axis and Nt of the
        job that produced it.
-     - ``unit:llr`` (record header)
+     - ``unit:llr`` (``llr_records``), ``top:reconfig``
