@@ -106,6 +106,10 @@ def main():
         for row in read_table(waiver_path):
             waived[row[0]] = row[1]
     rows = read_table(os.path.join("dv", "mutants", "mutants.tsv"))
+    # MZD_MUTANTS="m04 m25" runs only the named rows
+    chosen = os.environ.get("MZD_MUTANTS", "").split()
+    if chosen:
+        rows = [row for row in rows if row[0] in chosen]
     jobs = int(os.environ.get("MZD_JOBS", "4"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = list(pool.map(lambda row: run_row(build, row, enabled, waived), rows))

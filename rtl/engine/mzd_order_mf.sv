@@ -286,6 +286,10 @@ module mzd_order_mf (
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // no stage is valid unless the stage before it was
+  a_valid_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v2_q |-> $past(v1_q));
+
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
 

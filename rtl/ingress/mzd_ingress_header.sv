@@ -321,6 +321,11 @@ module mzd_ingress_header #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_idle_not_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == HeadIdle && $past(
+      state_q == HeadIdle
+  ) |-> !stream_done_q);
+
   a_prefetch_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid_i |-> push_ready);
 

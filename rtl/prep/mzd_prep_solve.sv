@@ -410,6 +410,11 @@ module mzd_prep_solve
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_done_after_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> $past(
+      state_q == StRun && prog_last
+  ));
+
   a_start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
 
