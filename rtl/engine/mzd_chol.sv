@@ -306,7 +306,8 @@ module mzd_chol
     result = '0;
     result.info = side_out.info;
     result.flags.perm = side_out.flags.perm;
-    result.flags.pivot = pivot_flag;
+    // a bad saved order makes the pivots meaningless, so only PERM is reported
+    result.flags.pivot = pivot_flag && !side_out.flags.perm;
     result.perm = side_out.perm;
     result.prior = side_out.prior;
     for (int q = 0; q < DimMax; q++) begin
