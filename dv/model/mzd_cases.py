@@ -234,6 +234,85 @@ def corner(rng, nr_max, k_max):
     return [cell], []
 
 
+def corner_cases(rng):
+    """Clip, ties, rank-deficient and bad saved-order tiles, with full-scale priors."""
+    main = Cell(cell=0, mod=0, k=16, order=0, clip=mm.CLIP_RESET)
+    single = Cell(cell=1, mod=1, k=1, order=1, clip=40)
+    b = 1
+    sigma2 = mm.sigma2_from_snr(6.0)
+
+    # rank-deficient tile: two equal columns, every vector flagged PIVOT. The
+    # equal columns tie in the MMSE order, so the tile replays a saved order.
+    h = mm.rayleigh(rng, 4, 4)
+    h[:, 2] = h[:, 1]
+    h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+    order = [0, 4, 1, 5, 2, 6, 3, 7]
+    main.add_packet(header_packet(h_re, h_im, 6, 2, 1, 0x500, s2_code))
+    for index in range(6):
+        bits, s_sym = mm.random_symbols(rng, 4, b)
+        y_re, y_im = mm.quantize_sample(mm.receive(rng, hq, s_sym, sigma2))
+        res = mm.detect(hq, mm.dequantize_sample(y_re, y_im), s2_q, b, main.k, False, main.clip,
+                        None, order)
+        assert res.status == mm.STATUS_PIVOT
+        main.add_packet(vector_packet(y_re, y_im, 1, mm.perm_pack(order), []))
+        main.add_record(res, index, 0x500, 4, b)
+
+    # the cell continues, with priors at full scale on every bit
+    h = mm.rayleigh(rng, 8, 4)
+    h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+    main.add_packet(header_packet(h_re, h_im, 16, 1, 1, 0x501, s2_code))
+    for index in range(16):
+        priors = [int(v) for v in rng.choice([-128, 127], size=2 * 4 * b)]
+        for _ in range(REDRAW_LIMIT):
+            bits, s_sym = mm.random_symbols(rng, 4, b)
+            y_re, y_im = mm.quantize_sample(mm.receive(rng, hq, s_sym, sigma2))
+            res = mm.detect(hq, mm.dequantize_sample(y_re, y_im), s2_q, b, main.k, False,
+                            main.clip, priors)
+            if margins_ok(res):
+                break
+        main.add_packet(vector_packet(y_re, y_im, 1, 0, priors))
+        main.add_record(res, index, 0x501, 4, b)
+
+    # tied reliabilities: H = I and equal components, so every dimension ties
+    h = np.eye(4, dtype=complex)
+    h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+    main.add_packet(header_packet(h_re, h_im, 2, 0, 0, 0x502, s2_code))
+    for index, value in enumerate((0.25 + 0.25j, -0.25 - 0.25j)):
+        y_re, y_im = mm.quantize_sample(np.full(4, value))
+        res = mm.detect(hq, mm.dequantize_sample(y_re, y_im), s2_q, b, main.k, False, main.clip)
+        assert list(res.perm) == list(range(8))
+        main.add_packet(vector_packet(y_re, y_im, 0, 0, []))
+        main.add_record(res, index, 0x502, 4, b)
+
+    # an Nt = 4 saved order replayed on an Nt = 2 tile: flagged PERM
+    h = mm.rayleigh(rng, 4, 2)
+    h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+    bad = [2, 6, 0, 4, 1, 5, 3, 7]
+    main.add_packet(header_packet(h_re, h_im, 2, 3, 1, 0x503, s2_code))
+    for index in range(2):
+        bits, s_sym = mm.random_symbols(rng, 2, b)
+        y_re, y_im = mm.quantize_sample(mm.receive(rng, hq, s_sym, sigma2))
+        res = mm.detect(hq, mm.dequantize_sample(y_re, y_im), s2_q, b, main.k, False, main.clip,
+                        [0] * (2 * 2 * b), bad)
+        assert res.status == mm.STATUS_PERM
+        main.add_packet(vector_packet(y_re, y_im, 1, mm.perm_pack(bad), [0] * (2 * 2 * b)))
+        main.add_record(res, index, 0x503, 2, b)
+
+    # K = 1: no bit has a counter-hypothesis, so every LLR is the clip value
+    b = 2
+    sigma2 = mm.sigma2_from_snr(14.0)
+    h = mm.rayleigh(rng, 8, 4)
+    h_re, h_im, hq, s2_code, s2_q = quantized_tile_inputs(h, sigma2)
+    single.add_packet(header_packet(h_re, h_im, 12, 0, 0, 0x504, s2_code))
+    for index in range(12):
+        bits, y_re, y_im, yq, res = draw_vector(rng, hq, sigma2, s2_q, b, single.k,
+                                                single.order, single.clip)
+        assert np.all(np.abs(res.code) == single.clip)
+        single.add_packet(vector_packet(y_re, y_im, 0, 0, []))
+        single.add_record(res, index, 0x504, 4, b)
+    return [main, single], []
+
+
 # =============================================================================
 # Worked example of the reference document
 # =============================================================================
@@ -372,6 +451,7 @@ def accuracy(rng, name):
 
 CASES = {
     "smoke_qpsk": smoke_qpsk,
+    "corner_cases": corner_cases,
     "worked_example": worked_example,
 }
 
@@ -387,7 +467,7 @@ def main():
             print(line)
         print("%s: %d records written to %s" % (args.case, records, args.out))
         return
-    if args.case.startswith("corner"):
+    if args.case.startswith("corner_") and args.case[7:8].isdigit():
         # corner_<NR_MAX>_<K_MAX>, with a fixed seed of its own
         nr_max, k_max = (int(value) for value in args.case.split("_")[1:3])
         cells, notes = corner(np.random.default_rng(20261 + nr_max * 64 + k_max), nr_max, k_max)

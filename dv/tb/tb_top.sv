@@ -474,15 +474,12 @@ module tb_top;
       if (beats != cells[i].in_beats) fail($sformatf("cell %0d: read %0d input beats", cell_id, beats));
     end
 
-    // every record in order
+    // every record in order; the sink queues each cell's records, so the cells
+    // are scored one after the other (a fork per cell in this loop shares its
+    // variables in Verilator)
     foreach (cells[i]) begin
-      automatic int cell_id = cells[i].cell_id;
-      automatic int records = cells[i].records;
-      fork
-        score_cell(cell_id, records, full_check);
-      join_none
+      score_cell(cells[i].cell_id, cells[i].records, full_check);
     end
-    wait fork;
 
     // counters, status and shutdown
     foreach (cells[i]) begin
@@ -587,7 +584,7 @@ module tb_top;
 
     bring_up();
     case (test_name)
-      "smoke_qpsk", "corner_4_4", "corner_16_32": test_smoke_qpsk();
+      "smoke_qpsk", "corner_cases", "corner_4_4", "corner_16_32": test_smoke_qpsk();
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
       default: run_multi_test(test_name);
