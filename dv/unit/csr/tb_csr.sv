@@ -10,26 +10,8 @@ module tb_csr;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned FlushCycles = 200;
 
-  // register offsets, from the interface specification
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] RegBuild = 12'h004;
-  localparam logic [11:0] RegPivotFloor = 12'h008;
-  localparam logic [11:0] RegIrqEnable = 12'h00C;
-  localparam logic [11:0] RegIrqStatus = 12'h010;
-  localparam logic [11:0] RegGlobalStatus = 12'h014;
-  localparam logic [11:0] CellCtrl = 12'h00;
-  localparam logic [11:0] CellState = 12'h04;
-  localparam logic [11:0] CellMod = 12'h08;
-  localparam logic [11:0] CellK = 12'h0C;
-  localparam logic [11:0] CellOrder = 12'h10;
-  localparam logic [11:0] CellClip = 12'h14;
-  localparam logic [11:0] CellWeight = 12'h18;
-  localparam logic [11:0] CellInRing = 12'h1C;
-  localparam logic [11:0] CellOutRing = 12'h20;
-  localparam logic [11:0] CellDcredit = 12'h24;
-  localparam logic [11:0] CellStatus = 12'h28;
-  localparam logic [11:0] CellServed = 12'h2C;
-  localparam logic [11:0] CellErrors = 12'h30;
+  // register map, generated at build time from the software header
+  `include "mzd_regs.svh"
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -167,8 +149,8 @@ module tb_csr;
     req.r_ready <= 1'b0;
   endtask
 
-  function automatic logic [11:0] cell_reg(input int c, input logic [11:0] offset);
-    return 12'h100 + 12'(c) * 12'h40 + offset;
+  function automatic logic [11:0] cell_reg(input int c, input logic [31:0] offset);
+    return 12'(CellBase + 32'(c) * CellStride + offset);
   endfunction
 
   task automatic check(input string name, input logic condition);
@@ -209,14 +191,14 @@ module tb_csr;
 
   task automatic test_reset_values();
     int errors_before = errors;
-    read_expect("id", RegId, 32'h4D5A_4430, AxiRespOkay);
+    read_expect("id", RegId, IdValue, AxiRespOkay);
     read_expect("build", RegBuild, {8'(Cfg.num_engines), 8'(Cfg.k_max), 8'(Cfg.nr_max),
                                     8'(Cfg.num_cells)}, AxiRespOkay);
-    read_expect("pivot floor", RegPivotFloor, 32'h100, AxiRespOkay);
+    read_expect("pivot floor", RegPivotFloor, PivotFloorReset, AxiRespOkay);
     for (int c = 0; c < NumCells; c++) begin
       read_expect("k reset", cell_reg(c, CellK), 32'(Cfg.k_max), AxiRespOkay);
-      read_expect("weight reset", cell_reg(c, CellWeight), 32'd1, AxiRespOkay);
-      read_expect("clip reset", cell_reg(c, CellClip), 32'd12, AxiRespOkay);
+      read_expect("weight reset", cell_reg(c, CellWeight), WeightReset, AxiRespOkay);
+      read_expect("clip reset", cell_reg(c, CellClip), ClipReset, AxiRespOkay);
       read_expect("mod reset", cell_reg(c, CellMod), 32'd0, AxiRespOkay);
       read_expect("state reset", cell_reg(c, CellState), 32'd0, AxiRespOkay);
     end

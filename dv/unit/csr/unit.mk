@@ -2,14 +2,20 @@
 # unit.mk : register block testbench
 # =============================================================================
 BUILD ?= build/unit/csr
+CC    ?= cc
 SRCS  := rtl/pkg/mzd_pkg.sv rtl/csr/mzd_csr.sv dv/unit/csr/tb_csr.sv
 
 .PHONY: run
 run: $(BUILD)/Vtb_csr
 	$(BUILD)/Vtb_csr +verilator+rand+reset+2 +verilator+seed+7
 
-$(BUILD)/Vtb_csr: $(SRCS)
+# the testbench takes its register map from the software header
+$(BUILD)/mzd_regs.svh: sw/include/mzd_regs.h dv/unit/csr/mzd_regs_sv.c
 	mkdir -p $(BUILD)
+	$(CC) -O1 -Wall -I sw/include dv/unit/csr/mzd_regs_sv.c -o $(BUILD)/mzd_regs_sv
+	$(BUILD)/mzd_regs_sv > $@
+
+$(BUILD)/Vtb_csr: $(SRCS) $(BUILD)/mzd_regs.svh
 	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-	  --top-module tb_csr -Mdir $(BUILD) -o Vtb_csr $(SRCS) >$(BUILD)/build.log 2>&1 \
+	  +incdir+$(BUILD) --top-module tb_csr -Mdir $(BUILD) -o Vtb_csr $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)
