@@ -18,6 +18,7 @@ SEEDS = {
     "reset_midtraffic": 4006,
     "throughput_64qam": 4007,
     "fairness": 4008,
+    "weight_change": 4008,
     "start_latency": 4009,
 }
 
@@ -333,6 +334,7 @@ CASES = {
     "reset_midtraffic": reset_midtraffic,
     "throughput_64qam": throughput_64qam,
     "fairness": fairness,
+    "weight_change": fairness,
     "start_latency": start_latency,
 }
 

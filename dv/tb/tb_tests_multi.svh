@@ -980,6 +980,62 @@
   endtask
 
   // ===========================================================================
+  // weight_change
+  // ===========================================================================
+
+  localparam int unsigned WeightSkip = 512;
+  localparam int unsigned WeightWindow = 2048;
+
+  // share of cell 0 among the records of cells 0 and 1 numbered first .. first + count - 1
+  function automatic real cell0_share(input int from, input int first, input int count);
+    int seen;
+    int mine;
+    seen = 0;
+    mine = 0;
+    for (int i = from; i < rec_log_cell.size(); i++) begin
+      if (rec_log_cell[i] > 1) continue;
+      if (seen >= first && seen < first + count && rec_log_cell[i] == 0) mine++;
+      seen++;
+    end
+    if (seen < first + count) fail($sformatf("%0d records logged, %0d needed", seen, first + count));
+    return real'(mine) / real'(count);
+  endfunction
+
+  task automatic test_weight_change();
+    phase_t wide;
+    int from;
+    int switch_at;
+    real share_before;
+    real share_after;
+    read_phases();
+    quiet_streams();
+    wide = find_phase(0, 0);
+    for (int c = 0; c < 2; c++) begin
+      program_cell(c, wide, 1, 512 * c, 512, 512 * c, 512);
+      load_dcredit(c, 4096);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+    end
+    from = rec_log_cycle.size();
+    for (int c = 0; c < 2; c++) feed(c, wide, 16);
+
+    // both backlogged at weight 1, then cell 0 moves to weight 3 under traffic
+    while (rec_log_cycle.size() - from < 3 * WeightSkip + WeightWindow) @(posedge clk);
+    reg_write(cell_reg(0, CellWeight), 32'd3);
+    switch_at = rec_log_cycle.size() - from;
+    score_all(32'h3);
+    share_before = cell0_share(from, WeightSkip, WeightWindow);
+    share_after = cell0_share(from, switch_at + WeightSkip, WeightWindow);
+    figure("weight_change_share_before", 100.0 * share_before, "%",
+           "cell 0 of two backlogged cells at weights 1:1, target 50 +/- 2");
+    figure("weight_change_share_after", 100.0 * share_after, "%",
+           "cell 0 after its weight changed to 3 under traffic, target 75 +/- 2");
+    if (share_before < 0.48 || share_before > 0.52) fail($sformatf("share %0.2f%% at 1:1", 100.0 * share_before));
+    if (share_after < 0.73 || share_after > 0.77) fail($sformatf("share %0.2f%% at 3:1", 100.0 * share_after));
+    for (int c = 0; c < 2; c++) expect_status(c, 32'h0, "STATUS");
+  endtask
+
+  // ===========================================================================
   // start_latency
   // ===========================================================================
 
@@ -1061,7 +1117,8 @@
   function automatic bit multi_test(input string name);
     case (name)
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
-      "reset_midtraffic", "throughput_64qam", "fairness", "start_latency": return 1'b1;
+      "reset_midtraffic", "throughput_64qam", "fairness", "start_latency", "weight_change":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -1076,6 +1133,7 @@
       "reset_midtraffic": test_reset_midtraffic();
       "throughput_64qam": test_throughput_64qam();
       "fairness": test_fairness();
+      "weight_change": test_weight_change();
       "start_latency": test_start_latency();
       default: fail({"unknown test ", name});
     endcase
