@@ -568,7 +568,8 @@ Q16.16) extended by 4 fractional bits. A pivot that is zero, negative or below
 the floor sets flags.pivot when its level is below n. The padded levels are
 never checked. A non-positive pivot is replaced by one LSB inside the
 datapath. A vector with flags.pivot or flags.perm set leaves with factor and
-sol all zero.
+sol all zero. A vector that arrives with flags.perm set leaves with
+flags.pivot clear, because its pivots come from an invalid order.
 
 5.5 Verification
 ----------------
