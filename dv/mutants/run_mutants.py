@@ -4,7 +4,7 @@
 # =============================================================================
 """Runs the rows of mutants.tsv whose unit is listed in enabled_units.txt.
 
-Each mutant is applied to a copy of rtl/ and dv/ in the build folder and run
+Each mutant is applied to a copy of rtl/, dv/ and sw/ in the build folder and run
 against its test. A mutant is killed when its test reports FAIL, an assertion
 fires or the testbench watchdog expires. A build error or a wall-clock time-out
 is no kill and fails the run. A survivor fails the run unless waivers.tsv names
@@ -52,7 +52,7 @@ def run_row(build, row, enabled, waived):
     copy_root = os.path.join(build, identifier)
     shutil.rmtree(copy_root, ignore_errors=True)
     os.makedirs(copy_root)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(folder, os.path.join(copy_root, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
     shutil.copy("Makefile", copy_root)
