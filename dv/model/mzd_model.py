@@ -2,6 +2,8 @@
 # mzd_model.py : floating-point reference model of the detector
 # =============================================================================
 
+import itertools
+
 import numpy as np
 
 # =============================================================================
@@ -17,6 +19,9 @@ PERM_ENTRIES = 8
 
 STATUS_PIVOT = 1
 STATUS_PERM = 2
+
+# r error that the ordering tolerance allows for, in r units
+ORDER_TOL_R = 2.0 ** -12
 
 # Seeds of the named stimulus sets. Change one only together with its expected
 # figures, because the accuracy results are quoted per seed.
@@ -55,10 +60,14 @@ def gray(x):
     return x ^ (x >> 1)
 
 
+def pam_step(b):
+    p = 1 << b
+    return np.sqrt(3.0 / (2.0 * (p * p - 1)))
+
+
 def pam_levels(b):
     p = 1 << b
-    a = np.sqrt(3.0 / (2.0 * (p * p - 1)))
-    return (2 * np.arange(p) - p + 1) * a
+    return (2 * np.arange(p) - p + 1) * pam_step(b)
 
 
 def level_bits(b):
@@ -138,12 +147,54 @@ def mmse_order(rel, nt, complex_mode):
     return perm + list(range(2 * nt, PERM_ENTRIES))
 
 
+def order_keys(rel, nt, complex_mode):
+    if complex_mode:
+        return [min(rel[t], rel[nt + t]) for t in range(nt)]
+    return list(rel)
+
+
 def order_margin(rel, nt, complex_mode):
     """Smallest gap between neighbours in the ranking (inf if one entry)."""
-    values = [min(rel[t], rel[nt + t]) for t in range(nt)] if complex_mode else list(rel)
-    ranked = sorted(values, reverse=True)
+    ranked = sorted(order_keys(rel, nt, complex_mode), reverse=True)
     gaps = [ranked[i] - ranked[i + 1] for i in range(len(ranked) - 1)]
     return min(gaps) if gaps else np.inf
+
+
+def order_tolerance(b):
+    """Reliabilities this close may rank either way: rho moves 4a per unit of r."""
+    return 4.0 * pam_step(b) * ORDER_TOL_R
+
+
+def allowed_orders(rel, nt, b, complex_mode):
+    """Every permutation the block may return, the stable order first.
+
+    A ranking is allowed when no key ranks below another that is larger by
+    more than the tolerance. Only runs of neighbours within the tolerance are
+    permuted, and the pairwise rule then trims runs wider than it.
+    """
+    tol = order_tolerance(b)
+    keys = order_keys(rel, nt, complex_mode)
+    ranked = stable_rank(keys)
+    runs = [[ranked[0]]]
+    for prev, item in zip(ranked, ranked[1:]):
+        if keys[prev] - keys[item] <= tol:
+            runs[-1].append(item)
+        else:
+            runs.append([item])
+    rankings = [[]]
+    for run in runs:
+        rankings = [done + list(tail) for done in rankings
+                    for tail in itertools.permutations(run)]
+    orders = []
+    for ranking in rankings:
+        if any(keys[ranking[i]] + tol < keys[ranking[j]]
+               for i in range(len(ranking)) for j in range(i + 1, len(ranking))):
+            continue
+        perm = []
+        for entry in ranking:
+            perm += [entry, nt + entry] if complex_mode else [entry]
+        orders.append(perm + list(range(2 * nt, PERM_ENTRIES)))
+    return orders
 
 
 def perm_pack(perm):
@@ -282,6 +333,7 @@ class Result:
         self.llr = None
         self.code = None
         self.r = None
+        self.rel = None
         self.factor = None
         self.shat = None
         self.cands = None
@@ -313,6 +365,7 @@ def detect(h, y, sigma2, b, k, complex_mode=False, clip=CLIP_RESET, prior_int=No
     else:
         res.r = mmse_output(h, y, sigma2)
         rel = reliabilities(res.r, b)
+        res.rel = rel
         res.perm = mmse_order(rel, nt, complex_mode)
         res.order_margin = order_margin(rel, nt, complex_mode)
 
@@ -481,6 +534,16 @@ def self_check():
     assert stable_rank([1.0, 2.0, 2.0, 0.5]) == [1, 2, 0, 3]
     assert mmse_order([0.3, 0.3, 0.3, 0.3], 2, False) == [0, 1, 2, 3, 4, 5, 6, 7]
     assert mmse_order([0.1, 0.5, 0.4, 0.5], 2, True) == [1, 3, 0, 2, 4, 5, 6, 7]
+
+    # orders allowed within the tolerance
+    tol = order_tolerance(4)
+    assert allowed_orders([0.01, 0.005, 0.002, 0.0], 2, 4, False) == [[0, 1, 2, 3, 4, 5, 6, 7]]
+    near = allowed_orders([0.01, 0.01 - tol / 2, 0.002, 0.0], 2, 4, False)
+    assert near == [[0, 1, 2, 3, 4, 5, 6, 7], [1, 0, 2, 3, 4, 5, 6, 7]]
+    chain = allowed_orders([0.01, 0.01 - 0.6 * tol, 0.01 - 1.2 * tol, 0.0], 2, 4, False)
+    assert len(chain) == 3 and [2, 1, 0, 3, 4, 5, 6, 7] not in chain
+    assert allowed_orders([0.01, 0.01 - tol / 4, 0.02, 0.03], 2, 4, True) == [
+        [0, 2, 1, 3, 4, 5, 6, 7], [1, 3, 0, 2, 4, 5, 6, 7]]
 
     # saved permutation validity
     assert perm_valid([1, 0, 3, 2, 4, 5, 6, 7], 2)
