@@ -20,6 +20,9 @@ SEEDS = {
     "fairness": 4008,
     "weight_change": 4008,
     "start_latency": 4009,
+    "isolation_format": 4010,
+    "isolation_pivot": 4011,
+    "order_256qam": 4012,
 }
 
 FLAG_PRIORS = 1
@@ -111,13 +114,44 @@ class Pool:
         raise RuntimeError("no vector clear of the decision margins")
 
 
+class OrderPool(Pool):
+    """MMSE-ordered vectors, each with its result under every order allowed."""
+
+    def draw(self, rng, hq, sigma2, s2_q, draw_b):
+        cfg = self.configs[0]
+        nt = self.nt
+        for _ in range(CHAIN_DRAW_LIMIT):
+            _, s = mm.random_symbols(rng, nt, draw_b)
+            y = mm.receive(rng, hq, s, sigma2)
+            y_re, y_im = mm.quantize_sample(y)
+            yq = mm.dequantize_sample(y_re, y_im)
+            codes = None
+            priors = []
+            if self.flags & FLAG_PRIORS:
+                codes = rng.integers(-48, 49, size=2 * nt * cfg.b)
+                codes[max(0, 32 * self.prior_beats - 3):] = 0
+                priors = [int(v) for v in codes]
+            first = mm.detect(hq, yq, s2_q, cfg.b, cfg.k, bool(cfg.order), cfg.clip, codes)
+            orders = mm.allowed_orders(first.rel, nt, cfg.b, bool(cfg.order))
+            results = [mm.detect(hq, yq, s2_q, cfg.b, cfg.k, False, cfg.clip, codes, order)
+                       for order in orders]
+
+            # Ordering is left to the tolerance, every other decision keeps its margin.
+            if not all(mc.margins_ok(res) for res in results):
+                continue
+            assert (mm.record_bytes(first, 0, 0, nt, cfg.b)
+                    == mm.record_bytes(results[0], 0, 0, nt, cfg.b))
+            return y_re, y_im, 0, priors, [first] + results[1:]
+        raise RuntimeError("no vector clear of the pruning and pivot margins")
+
+
 # =============================================================================
 # Phases of one cell
 # =============================================================================
 
 
 class Phase:
-    def __init__(self, cell, phase, configs, weight=1):
+    def __init__(self, cell, phase, configs, weight=1, orders=False):
         self.cell = cell
         self.phase = phase
         self.configs = configs
@@ -127,6 +161,8 @@ class Phase:
         self.llrs = [[] for _ in configs]
         self.last_beat = []
         self.table = []
+        self.orders = orders
+        self.alternates = []
 
     def add_packet(self, beats):
         for i, beat in enumerate(beats):
@@ -149,6 +185,24 @@ class Phase:
                 self.records[j].append(rec)
                 self.llrs[j].append(res.llr)
                 self.table.append((self.cell, tag, index, cfg, rec))
+            # results past the configurations are other orders of the first one
+            if self.orders:
+                self.alternates.append(
+                    [(mm.record_bytes(res, index, tag, pool.nt, self.configs[0].b), res.llr)
+                     for res in results[len(self.configs):]])
+
+
+def write_records(stem, pairs):
+    with open(stem + ".hex", "w") as f:
+        for rec, _ in pairs:
+            nbeats = len(rec) // 16
+            for i in range(nbeats):
+                value = int.from_bytes(rec[16 * i:16 * i + 16], "little")
+                f.write("%d %032x\n" % (int(i == nbeats - 1), value))
+    with open(stem + "_llr.txt", "w") as f:
+        for _, llr in pairs:
+            row = list(llr) + [0.0] * (mc.BITS_MAX - len(llr))
+            f.write("%d %s\n" % (len(llr), " ".join("%.6f" % v for v in row)))
 
 
 def write_phases(out, phases, notes):
@@ -171,16 +225,12 @@ def write_phases(out, phases, notes):
             for cfg in p.configs:
                 f.write("%d %d %d %d\n" % cfg.key())
         for j in range(len(p.configs)):
-            with open("%s_a%d.hex" % (stem, j), "w") as f:
-                for rec in p.records[j]:
-                    nbeats = len(rec) // 16
-                    for i in range(nbeats):
-                        value = int.from_bytes(rec[16 * i:16 * i + 16], "little")
-                        f.write("%d %032x\n" % (int(i == nbeats - 1), value))
-            with open("%s_a%d_llr.txt" % (stem, j), "w") as f:
-                for llr in p.llrs[j]:
-                    row = list(llr) + [0.0] * (mc.BITS_MAX - len(llr))
-                    f.write("%d %s\n" % (len(llr), " ".join("%.6f" % v for v in row)))
+            write_records("%s_a%d" % (stem, j), list(zip(p.records[j], p.llrs[j])))
+        if p.orders:
+            write_records(stem + "_x", [pair for group in p.alternates for pair in group])
+            with open(stem + "_x_count.txt", "w") as f:
+                for group in p.alternates:
+                    f.write("%d\n" % len(group))
 
     # record table for the behavioural stand-in of the block
     seen = set()
@@ -318,6 +368,88 @@ def fairness(rng):
     return wide + narrow, ["one tile file per setting, replayed on every cell"]
 
 
+def isolation_format(rng):
+    cfg = Config(1, 16, 0, 12)
+    phases, tag = runners(rng, [0, 1, 2, 3], [cfg] * 4, [256])
+
+    # a short tile, then a header with Nt = 5 and a tile that must produce nothing
+    healthy = Phase(3, 1, [cfg])
+    pool = Pool(rng, 4, 4, cfg.b, [cfg], 24)
+    healthy.add_tile(pool, 32, tag)
+    header = mc.header_packet(pool.h_re, pool.h_im, 32, 0, 0, tag + 1, pool.s2_code)
+    header[0] = (header[0] & ~0xFF) | 5
+    dropped = Phase(3, 1, [cfg])
+    dropped.add_tile(pool, 32, tag + 2)
+    broken = Phase(3, 3, [cfg])
+    broken.add_packet(header)
+    broken.add_packet([beat for _, _, beat in dropped.in_beats])
+
+    again, _ = runners(rng, [3], [cfg], [40], phase_id=2, tag=tag + 3)
+    notes = ["cell 3: phase 1 is a tile of 32 vectors, phase 3 a header with Nt = 5 "
+             "followed by 32 vectors, phase 2 the tile after recovery"]
+    return phases + [healthy] + again + [broken], notes
+
+
+def pivot_phase(rng, cell, phase_id, cfg, count, tag):
+    """A tile with two equal columns, so every vector falls below the pivot floor."""
+    phase = Phase(cell, phase_id, [cfg])
+    sigma2 = mm.sigma2_from_snr(SNR_DB[cfg.b])
+    h = mm.rayleigh(rng, 4, 4)
+    h[:, 2] = h[:, 1]
+    h_re, h_im, hq, s2_code, s2_q = mc.quantized_tile_inputs(h, sigma2)
+
+    # the equal columns tie in the MMSE order, so the tile replays a saved order
+    order = [0, 4, 1, 5, 2, 6, 3, 7]
+    phase.add_packet(mc.header_packet(h_re, h_im, count, FLAG_REUSE, 1, tag, s2_code))
+    for index in range(count):
+        _, s = mm.random_symbols(rng, 4, cfg.b)
+        y_re, y_im = mm.quantize_sample(mm.receive(rng, hq, s, sigma2))
+        res = mm.detect(hq, mm.dequantize_sample(y_re, y_im), s2_q, cfg.b, cfg.k, False,
+                        cfg.clip, None, order)
+        assert res.status == mm.STATUS_PIVOT and res.pivot_margin >= mc.PIVOT_MARGIN
+        phase.add_packet(mc.vector_packet(y_re, y_im, 1, mm.perm_pack(order), []))
+        phase.last_beat.append(len(phase.in_beats) - 1)
+        rec = mm.record_bytes(res, index, tag, 4, cfg.b)
+        phase.records[0].append(rec)
+        phase.llrs[0].append(res.llr)
+        phase.table.append((cell, tag, index, cfg, rec))
+    return phase
+
+
+def isolation_pivot(rng):
+    cfg = Config(1, 16, 0, 12)
+    phases, tag = runners(rng, [0, 1, 2], [cfg] * 3, [256])
+    healthy, tag = runners(rng, [3], [cfg], [256], tag=tag, flags=FLAG_REUSE, prior_beats=1)
+    flagged = pivot_phase(rng, 3, 1, cfg, 256, tag)
+    notes = ["cell 3 runs a healthy tile (phase 0) or a rank-deficient one (phase 1) of the "
+             "same shape, both with a saved order"]
+    return phases + healthy + [flagged], notes
+
+
+def order_256qam(rng):
+    real = Config(3, 16, 0, 12)
+    layered = Config(3, 16, 1, 20)
+    plan = [(0, real, 8, 0, 0, [64, 40]),
+            (1, layered, 8, 0, 0, [64, 40]),
+            (2, real, 16, FLAG_PRIORS, 1, [48, 17])]
+    phases = []
+    tag = 0x8100
+    for cell, cfg, nr, flags, prior_beats, counts in plan:
+        phase = Phase(cell, 0, [cfg], orders=True)
+        for count in counts:
+            pool = OrderPool(rng, nr, 4, cfg.b, [cfg], count, flags, prior_beats)
+            phase.add_tile(pool, count, tag)
+            tag += 1
+        phases.append(phase)
+    notes = []
+    for p in phases:
+        wide = sum(1 for group in p.alternates if group)
+        notes.append("cell %d: %d of %d vectors have more than one allowed order, %d orders "
+                     "in all" % (p.cell, wide, len(p.alternates),
+                                 len(p.alternates) + sum(len(g) for g in p.alternates)))
+    return phases, notes
+
+
 def start_latency(rng):
     q64 = Config(2, 16, 0, 12)
     load, tag = runners(rng, [0], [q64], [256], nr=8, pool_size=32)
@@ -336,6 +468,9 @@ CASES = {
     "fairness": fairness,
     "weight_change": fairness,
     "start_latency": start_latency,
+    "isolation_format": isolation_format,
+    "isolation_pivot": isolation_pivot,
+    "order_256qam": order_256qam,
 }
 
 

@@ -19,11 +19,13 @@ TB_SOURCES = dv/tb/mzd_axis_src_bfm.sv \
              dv/tb/mzd_axil_bfm.sv \
              dv/tb/tb_top.sv
 
-TB_INCLUDES = dv/tb/tb_tests_multi.svh
+TB_INCLUDES = dv/tb/tb_tests_multi.svh \
+              dv/tb/tb_tests_fault.svh
 
 # multi-cell, recovery and measurement tests
 MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
-              reset_midtraffic throughput_64qam fairness start_latency weight_change
+              reset_midtraffic throughput_64qam fairness start_latency weight_change \
+              isolation_format isolation_pivot order_256qam
 
 # A build corner is CELLS_NRMAX_KMAX_ENGINES, such as CORNER=1_4_4_1
 CORNER ?=

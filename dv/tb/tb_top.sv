@@ -572,6 +572,7 @@ module tb_top;
   endtask
 
   `include "tb_tests_multi.svh"
+  `include "tb_tests_fault.svh"
 
   initial begin
     int seed;
@@ -579,6 +580,7 @@ module tb_top;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = {"build/tb/cases/", test_name};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (multi_test(test_name)) timeout = multi_timeout(test_name);
+    if (fault_test(test_name)) timeout = fault_timeout(test_name);
     void'($value$plusargs("TIMEOUT=%d", timeout));
     $display("test %s, case %s, seed %0d", test_name, case_dir, seed);
 
@@ -587,6 +589,7 @@ module tb_top;
       "smoke_qpsk", "corner_cases", "corner_4_4", "corner_16_32": test_smoke_qpsk();
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
+      "isolation_format", "isolation_pivot", "order_256qam": run_fault_test(test_name);
       default: run_multi_test(test_name);
     endcase
     finish_test();
