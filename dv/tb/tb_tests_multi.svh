@@ -868,51 +868,79 @@
   localparam int unsigned FairSkip = 512;
   localparam int FairWeight[5] = '{4, 2, 1, 1, 1};
   localparam int FairTiles[4] = '{26, 13, 6, 6};
-  localparam int FairRing[5] = '{448, 224, 112, 112, 64};
-  localparam int FairBase[5] = '{0, 448, 672, 784, 896};
 
-  // Share of every cell over every window of FairWindow records of cells 0-3.
+  // rings in proportion to weight over both buffers
+  localparam int FairRing[4] = '{512, 256, 128, 128};
+  localparam int FairBase[4] = '{0, 512, 768, 896};
+
+  // the same rule over nine weight units with the fifth cell
+  localparam int StallRing[5] = '{448, 224, 112, 112, 112};
+  localparam int StallBase[5] = '{0, 448, 672, 784, 896};
+
+  // Counts of every cell in every window of FairWindow records at the output
+  // port, from the record that completes the set of first records of cells 0-3.
   task automatic fairness_windows(input int from, input longint unsigned end_cycle, input string label);
     int cells[$];
     int count[4];
-    real worst[4];
-    int first;
-    first = -1;
+    int worst[4];
+    int settled[4];
+    int target[4];
+    int limit[4];
+    int seen;
+    int windows;
+    seen = 0;
     for (int i = from; i < rec_log_cycle.size() && rec_log_cycle[i] <= end_cycle; i++) begin
-      if (rec_log_cell[i] > 3) continue;
-      if (first < 0) first = i;
-      cells.push_back(rec_log_cell[i]);
+      if (seen != 'hF && rec_log_cell[i] < 4) seen |= 1 << rec_log_cell[i];
+      if (seen == 'hF) cells.push_back(rec_log_cell[i]);
     end
-    if (cells.size() < FairSkip + FairWindow) begin
+    if (cells.size() < FairWindow) begin
       fail($sformatf("%s: %0d records while every cell was backlogged, %0d needed", label, cells.size(),
-                     FairSkip + FairWindow));
+                     FairWindow));
       return;
     end
+    windows = cells.size() - FairWindow + 1;
+
     for (int c = 0; c < 4; c++) begin
       count[c] = 0;
-      worst[c] = 0.0;
+      target[c] = FairWindow * FairWeight[c] / 8;
+      limit[c] = target[c] * 2 / 100;
     end
-    for (int i = FairSkip; i < FairSkip + FairWindow; i++) count[cells[i]]++;
-    for (int head = FairSkip; ; head++) begin
+    for (int i = 0; i < FairWindow; i++) if (cells[i] < 4) count[cells[i]]++;
+    for (int c = 0; c < 4; c++) worst[c] = count[c];
+    for (int c = 0; c < 4; c++) settled[c] = target[c];
+    for (int head = 0; head + 1 < windows; head++) begin
+      if (cells[head] < 4) count[cells[head]]--;
+      if (cells[head+FairWindow] < 4) count[cells[head+FairWindow]]++;
       for (int c = 0; c < 4; c++) begin
-        real deviation;
-        deviation = real'(count[c]) / real'(FairWindow) - real'(FairWeight[c]) / 8.0;
-        if (deviation < 0.0) deviation = -deviation;
-        if (deviation > worst[c]) worst[c] = deviation;
+        int now;
+        now = (count[c] > target[c]) ? count[c] - target[c] : target[c] - count[c];
+        if (now > ((worst[c] > target[c]) ? worst[c] - target[c] : target[c] - worst[c])) worst[c] = count[c];
+        if (head + 1 >= FairSkip &&
+            now > ((settled[c] > target[c]) ? settled[c] - target[c] : target[c] - settled[c])) begin
+          settled[c] = count[c];
+        end
       end
-      if (head + FairWindow >= cells.size()) break;
-      count[cells[head]]--;
-      count[cells[head+FairWindow]]++;
     end
+
+    // start-up excluded, for diagnosis only
+    $display("%s: windows from record %0d on, worst counts %0d %0d %0d %0d", label, FairSkip, settled[0],
+             settled[1], settled[2], settled[3]);
+
     for (int c = 0; c < 4; c++) begin
-      figure($sformatf("fairness_%s_cell%0d_worst_deviation", label, c), 100.0 * worst[c], "%",
-             $sformatf("weight %0d of 8, windows of %0d vectors over %0d records, target <= 2", FairWeight[c],
-                       FairWindow, cells.size() - FairSkip));
-      if (worst[c] > 0.02) fail($sformatf("%s: cell %0d share deviates %0.2f%%", label, c, 100.0 * worst[c]));
+      real deviation;
+      deviation = 100.0 * real'(worst[c] - target[c]) / real'(target[c]);
+      $display("FIGURE fairness_%s_cell%0d_worst_count %0d records (weight %0d, target %0d +/- %0d, %0d windows of %0d)",
+               label, c, worst[c], FairWeight[c], target[c], limit[c], windows, FairWindow);
+      figure($sformatf("fairness_%s_cell%0d_worst_deviation", label, c), deviation, "% of own share",
+             "target within +/- 2");
+      if (worst[c] > target[c] + limit[c] || worst[c] < target[c] - limit[c]) begin
+        fail($sformatf("%s: cell %0d receives %0d records in a window, target %0d +/- %0d", label, c,
+                       worst[c], target[c], limit[c]));
+      end
     end
   endtask
 
-  task automatic fairness_run(input phase_t p, input string label, output real rate);
+  task automatic fairness_run(input phase_t p, input string label);
     int from;
     longint unsigned end_cycle;
     from = rec_log_cycle.size();
@@ -924,14 +952,12 @@
     end_cycle = drained_cycle[0];
     for (int c = 1; c < 4; c++) if (drained_cycle[c] < end_cycle) end_cycle = drained_cycle[c];
     fairness_windows(from, end_cycle, label);
-    rate = log_rate(from, 32'hF, FairSkip, FairWindow);
   endtask
 
   task automatic test_fairness();
     phase_t wide;
     phase_t narrow;
     real base_rate;
-    real narrow_rate;
     real stall_rate;
     real cost;
     int from;
@@ -940,18 +966,29 @@
     quiet_streams();
     wide = find_phase(0, 0);
     narrow = find_phase(1, 1);
-    $display("the interface document gives no output ring rule, so output rings follow the weights");
-    for (int c = 0; c < 5; c++) begin
+    for (int c = 0; c < 4; c++) begin
       program_cell(c, wide, FairWeight[c], FairBase[c], FairRing[c], FairBase[c], FairRing[c]);
-      load_dcredit(c, (c < 4) ? 4096 : 16);
+      load_dcredit(c, 4096);
       enable_cell(c);
-      u_sink.auto_return[c] = (c < 4);
+      u_sink.auto_return[c] = 1'b1;
     end
 
-    fairness_run(wide, "tile256", base_rate);
-    fairness_run(narrow, "tile32", narrow_rate);
+    fairness_run(wide, "tile256");
+    fairness_run(narrow, "tile32");
 
-    // a fifth cell whose output stalls
+    // rings shared with a fifth cell, then the cost of its stalled output
+    for (int c = 0; c < 4; c++) flush_cell(c, 1'b1);
+    for (int c = 0; c < 5; c++) begin
+      program_cell(c, wide, FairWeight[c], StallBase[c], StallRing[c], StallBase[c], StallRing[c]);
+      if (c == 4) load_dcredit(c, 16);
+      enable_cell(c);
+    end
+
+    from = rec_log_cycle.size();
+    for (int c = 0; c < 4; c++) feed(c, wide, FairTiles[c] / 2);
+    score_all(32'hF);
+    base_rate = log_rate(from, 32'hF, FairSkip, 2 * FairWindow / 3);
+
     push_input(4, wide, 4);
     expect_phase(4, wide, 4);
     wait_records(4, 1);
@@ -964,8 +1001,9 @@
     score_all(32'hF);
     stall_rate = log_rate(from, 32'hF, FairSkip, 2 * FairWindow / 3);
     cost = 1.0 - stall_rate / base_rate;
-    figure("fairness_base_rate", base_rate, "vectors/cycle", "cells 0-3, 64-QAM K 16, tiles of 256");
-    figure("fairness_stall_rate", stall_rate, "vectors/cycle", "cells 0-3 with cell 4 output stalled");
+    figure("fairness_stall_base_rate", base_rate, "vectors/cycle",
+           "cells 0-3 at 4:2:1:1 on 448/224/112/112-beat rings, cell 4 idle, tiles of 256");
+    figure("fairness_stall_rate", stall_rate, "vectors/cycle", "the same with cell 4 output stalled");
     figure("fairness_stall_cost", 100.0 * cost, "%", "target <= 2");
     if (cost > 0.02) fail($sformatf("a stalled fifth cell costs the others %0.2f%%", 100.0 * cost));
     begin
