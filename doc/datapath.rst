@@ -171,8 +171,9 @@ only the precision of the block's internal arithmetic is being measured.
 ----------------
 
 The permutation, status, vector index, byte 5, tile tag and padding bytes of
-every record must equal the model. Every LLR byte of a flagged vector must be
-0. The order, count and TDEST of records must be exact.
+every record must equal the model, except for the permutation of the
+MMSE-ordered 256-QAM vectors of section 2.3. Every LLR byte of a flagged
+vector must be 0. The order, count and TDEST of records must be exact.
 
 2.2 LLR Values
 --------------
@@ -209,6 +210,17 @@ Pivot check                            a pivot within 50 % of the floor         
 Priors of a later pass are redrawn the same way, which keeps the vector and
 its saved permutation. The accuracy measurements in section 2.4 use no
 margins, because they measure exactly these effects.
+
+Almost no 256-QAM vector clears the ranking margin, because the reliability of
+every dimension off the outer levels lies between 0 and 4a^2 (0.0235). The
+MMSE-ordered 256-QAM vectors of ``top:order_256qam`` are therefore not redrawn
+for their ranking. The model lists every order that the tolerance of section
+4.8 allows, which is every ranking in which no key follows a key larger by
+more than 4a x 2^-12 (7.5e-5 at 256-QAM). The permutation of the record must
+be one of these orders, and the rest of the record is compared with the
+model's run under that permutation. The pruning and pivot margins hold for
+every allowed order. The tolerance covers an r error of 2^-12, well above the
+1e-4 of the top-level model.
 
 2.4 Accuracy Figures
 --------------------

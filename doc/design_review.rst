@@ -125,8 +125,9 @@ The table lists every finding.
      - Serious
      - Four context slots per cell (CtxSlots), so a full weight-4 turn of
        32-vector tiles is prepared ahead. The context RAM grows to 1,024 words.
-     - ``top:fairness`` with 32-vector tiles, a known failure at 2.124
-       points for the weight-2 cell
+     - ``top:fairness`` with 32-vector tiles, a known failure: the weight-4
+       cell receives 3,578 records in its worst 8,192-record window against
+       4,096 +-81
    * - S2
      - FLUSH waits only for prep and the engines. A record already half sent,
        or a vector still in the LLR pipeline, is cut or written into a ring

@@ -339,8 +339,24 @@ prep request for the cell is on the ports. The scheduler then pulses
 vector, tile, deficit and output ring accounting, and enters DISABLED.
 Retirement continues during the flush.
 
-2.8 Ring Sizing for Fairness
-----------------------------
+2.8 Fairness, Fault Cost and Ring Sizing
+----------------------------------------
+
+While every cell is backlogged, each cell must receive its weighted share
+within 2 % of that share in every window of 8,192 consecutive records on the
+output stream. The limit is relative to the cell's own share, not to the
+whole stream. Windows are counted from the record that completes the set of
+first records of all cells, because the output stream does not show when a
+job is issued. The following table gives the counts at weights 4:2:1:1, with
+the limit rounded down to whole records.
+
+======  =====  ==================  =======
+Weight  Share  Records per window  Limit
+======  =====  ==================  =======
+4       1/2    4,096               +-81
+2       1/4    2,048               +-40
+1       1/8    1,024               +-20
+======  =====  ==================  =======
 
 A cell sustains its weighted share only when its rings hold the work it has
 in flight. In one turn a backlogged cell issues 32 x weight vectors, and its
@@ -348,10 +364,21 @@ input and output rings must hold those vectors and their records until they
 are released, besides the vectors that arrive for its next turn. Otherwise
 the cell is blocked by its own rings, keeps its deficit but loses turns.
 Partitions must therefore be sized in proportion to weight. With four cells
-at weights 4:2:1:1, rings of 512, 256, 128 and 128 beats for both input and
-output give each cell its share within 0.000 points over every 8,192-vector
-window after the first 2,048 vectors, and within 1.09 points over every
-window including start-up.
+at weights 4:2:1:1 this gives rings of 512, 256, 128 and 128 beats for both
+input and output, which fill both buffers. On these rings ``unit:sched``
+(``sched_dwrr_fairness``) finds every share of dispatched vectors within
+0.000 points of the whole stream over every 8,192-vector window after the
+first 2,048 vectors, and within 1.09 points over every window including
+start-up.
+
+A cell that stalls its output, breaks the packet format or sends tiles that
+are flagged PIVOT must not lower the throughput of the other cells by more
+than 2 %. The cost is 1 - R_fault / R_base, where R_fault is the record rate
+of the other cells with the fault present and R_base the same rate with the
+faulting cell idle or running a healthy tile of the same shape.
+``top:fairness`` checks the share limit and the cost of a stalled fifth cell,
+and ``top:isolation_stall``, ``top:isolation_format`` and
+``top:isolation_pivot`` check the cost of the three faults.
 
 2.9 Start Latency
 -----------------
@@ -390,6 +417,6 @@ sched_flush                 held 300 cycles by each of prep, jobs and drain alon
 sched_fault_quarantine      no job of the faulted cell after the fault, the others keep running
 sched_start_latency         worst 883 cycles over 40 starts with seven backlogged cells
 sched_ctx_isolation         14,443 context words matched the cell and tile of their job
-sched_dwrr_fairness         shares as in section 8, 4.04 cycles per vector
+sched_dwrr_fairness         shares as in section 2.8, 4.04 cycles per vector
 =========================== ===================================================================
 

@@ -78,10 +78,13 @@ The targets are those of the requirements.
 | Aggregate throughput | 2 cells, 512-beat rings, tiles of 256 | 0.2438 vectors/cycle (missed) | 0.25 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 1 cell, 1,024-beat ring, tiles of 256 | 0.2475 vectors/cycle (missed) | 0.25 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 256-QAM, K 16, 2 cells, tiles of 256 | 0.1244 vectors/cycle (missed) | 0.125 | `make test-top-throughput_64qam` |
-| Fairness, worst window deviation | weights 4:2:1:1, tiles of 256, 8,192-vector windows | 1.685, 0.903, 1.172, 1.563 points | 2 | `make test-top-fairness` |
-| Fairness, worst window deviation | weights 4:2:1:1, tiles of 32 | 1.941, 2.124 (missed), 0.781, 0.391 points | 2 | `make test-top-fairness` |
-| Cost of a stalled cell to the others | fairness set with a fifth cell stalled | -0.29 % | 2 % | `make test-top-fairness` |
-| Cost of a stalled cell to the others | three cells running, one stalled | 0.0119 % | 2 % | `make test-top-isolation_stall` |
+| Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,127, 2,079, 992 (missed), 992 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
+| Fairness, worst count per cell in an 8,192-record window | same, tiles of 32 | 3,578 (missed), 2,144 (missed), 1,247 (missed), 1,247 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
+| Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats | 0.0090 % | 2 % | `make test-top-fairness` |
+| Cost of a stalled cell to the others | three cells running, one stalled | 0.0000 % | 2 % | `make test-top-isolation_stall` |
+| Cost of a cell faulted by a malformed packet | three cells running, the fourth FAULTED by a header with Nt = 5, against the fourth idle | -0.1195 % | 2 % | `make test-top-isolation_format` |
+| Cost of a cell whose vectors are flagged PIVOT | three cells running, the fourth on a rank-deficient tile, against a healthy tile of the same shape | 0.0712 % | 2 % | `make test-top-isolation_pivot` |
+| 256-QAM records under MMSE ordering | 273 vectors in real and complex mode, 107 of them with more than one allowed order | every permutation allowed, all equal to the model's stable order | an allowed order, LLRs within the datapath tolerance | `make test-top-order_256qam` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3 | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
 | Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 1,177 cycles | 4,096 | `make test-top-start_latency` |
 | Hard-decision bit errors, block / model | 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 421/414, 160/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
@@ -118,12 +121,13 @@ yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - Throughput with 256-vector tiles misses the target: 0.2438 vectors/cycle with two cells and 512-beat rings, 0.2475 with one cell and a 1,024-beat ring, and 0.1244 at 256-QAM against 0.125. With 32-vector tiles and a change of cell at every job the rate is 0.2500. The cause is not found. `top:throughput_64qam` is listed in `dv/known_failures.txt`.
-- Fairness with 32-vector tiles and rings of 448, 224, 112 and 112 beats misses the 2-point limit for the weight-2 cell (2.124 points). With 256-vector tiles every cell is within 1.7 points. `top:fairness` is listed in `dv/known_failures.txt`.
+- Fairness misses the 2 % limit, which is relative to each cell's own share. With 256-vector tiles the weight-1 cells receive 992 records in their worst 8,192-record window against 1,024 +-20, one 32-vector turn short. Those windows start within the first 512 records, and the later windows stay within 1,016 to 1,032. With 32-vector tiles every cell misses the limit, the weight-4 cell receiving 3,578 records against 4,096 +-81 (3,712 in the windows from record 512 on) and each weight-1 cell 1,247 against 1,024 +-20. The limit of a weight-1 cell (20 records) is smaller than one turn of 32 vectors, so a single turn lost or gained in a window fails it. `top:fairness` is listed in `dv/known_failures.txt`.
+- `unit:sched` (`sched_dwrr_fairness`) still checks the share deviation in points of the whole stream against 2 points, not against 2 % of each cell's share.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The coverage and formal targets are not built yet: no line, branch or cover-point figures and no SymbiYosys proofs exist.
-- In the top-level cases every 256-QAM tile uses REUSE_ORDER, because almost no 256-QAM vector clears the ordering margin of the stimulus writer. MMSE ordering at 256-QAM is tested in `unit:order` only.
+- Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - mzd_llr takes each cell's output ring base and size from the records it writes, because it has no configuration port. This holds because rings change only while a cell is disabled.
