@@ -300,15 +300,23 @@ def reset_midtraffic(rng):
 def throughput_64qam(rng):
     q64 = Config(2, 16, 0, 12)
     q256 = Config(3, 16, 0, 12)
+    q64_k32 = Config(2, 32, 0, 12)
     wide, tag = runners(rng, [0], [q64], [256], nr=16, pool_size=32, flags=FLAG_PRIORS,
                         prior_beats=1)
     narrow, tag = runners(rng, [1], [q64], [32] * 8, nr=16, phase_id=1, tag=tag, pool_size=32,
                           flags=FLAG_PRIORS, prior_beats=1)
-    dense, _ = runners(rng, [2], [q256], [256], nr=16, phase_id=2, tag=tag, pool_size=32,
-                       flags=FLAG_PRIORS | FLAG_REUSE, prior_beats=2)
+    dense, tag = runners(rng, [2], [q256], [256], nr=16, phase_id=2, tag=tag, pool_size=32,
+                         flags=FLAG_PRIORS | FLAG_REUSE, prior_beats=2)
+    dense_narrow, tag = runners(rng, [3], [q256], [32] * 8, nr=16, phase_id=3, tag=tag,
+                                pool_size=32, flags=FLAG_PRIORS | FLAG_REUSE, prior_beats=2)
+    deep, tag = runners(rng, [4], [q64_k32], [256], nr=16, phase_id=4, tag=tag, pool_size=32,
+                        flags=FLAG_PRIORS, prior_beats=1)
+    deep_narrow, _ = runners(rng, [5], [q64_k32], [32] * 8, nr=16, phase_id=5, tag=tag,
+                             pool_size=32, flags=FLAG_PRIORS, prior_beats=1)
     notes = ["one tile file per setting, replayed on every cell of the setting",
-             "256-QAM tiles use REUSE_ORDER with full priors (4 input beats per vector)"]
-    return wide + narrow + dense, notes
+             "256-QAM tiles use REUSE_ORDER with full priors (4 input beats per vector)",
+             "K 32 phases run only in a build with K_MAX 32"]
+    return wide + narrow + dense + dense_narrow + deep + deep_narrow, notes
 
 
 def fairness(rng):

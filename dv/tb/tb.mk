@@ -17,6 +17,7 @@ JOBS ?= $(shell nproc)
 TB_SOURCES = dv/tb/mzd_axis_src_bfm.sv \
              dv/tb/mzd_axis_sink_bfm.sv \
              dv/tb/mzd_axil_bfm.sv \
+             dv/tb/tb_idle_monitor.sv \
              dv/tb/tb_top.sv
 
 TB_INCLUDES = dv/tb/tb_tests_multi.svh

@@ -813,28 +813,50 @@
   // throughput_64qam
   // ===========================================================================
 
+  // Idle counts cover the same records as the rate.
+  task automatic watch_idle(input int first, input int last);
+    fork
+      begin
+        u_idle.clear();
+        while (rec_log_cycle.size() <= first) @(posedge clk);
+        u_idle.active = 1'b1;
+        while (rec_log_cycle.size() <= last) @(posedge clk);
+        u_idle.active = 1'b0;
+      end
+    join_none
+  endtask
+
   task automatic throughput_run(input phase_t p, input int cells, input int repeats,
-                                input int in_size, input string name, input string condition,
+                                input int ring, input string name, input string condition,
                                 input real target);
     int from;
     int total;
+    int skip;
+    int count;
     int mask;
     real rate;
     mask = (1 << cells) - 1;
     for (int c = 0; c < cells; c++) begin
-      program_cell(c, p, 1, in_size * c, in_size, in_size * c, in_size);
+      program_cell(c, p, 1, ring * c, ring, ring * c, ring);
       load_dcredit(c, 4096);
       enable_cell(c);
       u_sink.auto_return[c] = 1'b1;
     end
+
     from = rec_log_cycle.size();
-    for (int c = 0; c < cells; c++) feed(c, p, repeats);
     total = cells * repeats * p.records;
+    skip = total / 8;
+    count = total * 3 / 4;
+    watch_idle(from + skip, from + skip + count);
+    for (int c = 0; c < cells; c++) feed(c, p, repeats);
     score_all(mask);
-    rate = log_rate(from, mask, total / 8, total * 3 / 4);
-    figure(name, rate, "vectors/cycle", $sformatf("%s, records %0d..%0d of %0d", condition,
-                                                  total / 8, total / 8 + total * 3 / 4, total));
+    rate = log_rate(from, mask, skip, count);
+    u_idle.report(name);
+    figure(name, rate, "vectors/cycle",
+           $sformatf("%s, rings of %0d beats, records %0d..%0d of %0d, target %0.3f", condition, ring,
+                     skip, skip + count, total, target));
     if (rate < target) fail($sformatf("%s: %0.4f vectors/cycle, target %0.4f", name, rate, target));
+
     for (int c = 0; c < cells; c++) begin
       expect_status(c, 32'h0, "STATUS");
       flush_cell(c, 1'b1);
@@ -842,22 +864,39 @@
     end
   endtask
 
+  // Runs one setting with a single cell and with several, in 256- and 32-vector tiles.
+  task automatic throughput_set(input phase_t wide, input phase_t narrow, input string label,
+                                input string condition, input real target);
+    int several;
+    several = (NumCells < 4) ? NumCells : 4;
+    throughput_run(wide, 1, 12, 1024, {label, "_tile256_1cell"},
+                   {condition, ", tiles of 256, 1 cell"}, target);
+    if (NumCells > 1) begin
+      throughput_run(wide, 2, 12, 512, {label, "_tile256_2cells"},
+                     {condition, ", tiles of 256, 2 cells"}, target);
+    end
+    throughput_run(narrow, 1, 8, 1024, {label, "_tile32_1cell"},
+                   {condition, ", tiles of 32, 1 cell"}, target);
+    if (NumCells > 1) begin
+      throughput_run(narrow, several, 2, 1024 / several, {label, $sformatf("_tile32_%0dcells", several)},
+                     {condition, $sformatf(", tiles of 32, %0d cells", several)}, target);
+    end
+  endtask
+
   task automatic test_throughput_64qam();
-    logic [31:0] build;
     read_phases();
     quiet_streams();
-    throughput_run(find_phase(0, 0), 2, 4, 512, "throughput_64qam_tile256",
-                   "2 cells, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 256", 0.25);
-    // one cell whose ring holds a whole tile, so the next header arrives early
-    throughput_run(find_phase(0, 0), 1, 4, 1024, "throughput_64qam_tile256_ring1024",
-                   "1 cell, ring of 1,024 beats, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 256",
-                   0.25);
-    throughput_run(find_phase(1, 1), 4, 2, 256, "throughput_64qam_tile32",
-                   "4 cells, Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 32", 0.25);
-    throughput_run(find_phase(2, 2), 2, 2, 512, "throughput_256qam_k16",
-                   "2 cells, Nt 4, Nr 16, 256-QAM, K 16, priors and saved order, tiles of 256", 0.125);
-    reg_read(RegBuild, build);
-    if (build[23:16] < 32) $display("SKIP throughput_256qam_k32: K_MAX is %0d in this build", build[23:16]);
+    throughput_set(find_phase(0, 0), find_phase(1, 1), "throughput_64qam_k16",
+                   "Nt 4, Nr 16, 64-QAM, K 16, priors", 0.25);
+    throughput_set(find_phase(2, 2), find_phase(3, 3), "throughput_256qam_k16",
+                   "Nt 4, Nr 16, 256-QAM, K 16, priors and saved order", 0.125);
+    if (Cfg.k_max >= 32) begin
+      throughput_set(find_phase(4, 4), find_phase(5, 5), "throughput_64qam_k32",
+                     "Nt 4, Nr 16, 64-QAM, K 32, priors", 0.125);
+    end else begin
+      $display("SKIP throughput_64qam_k32: K_MAX is %0d in this build, run it with CORNER=8_16_32_4",
+               Cfg.k_max);
+    end
   endtask
 
   // ===========================================================================

@@ -121,6 +121,14 @@ module tb_top;
       .rsp_i (axil_rsp)
   );
 
+  tb_idle_monitor #(
+      .NumCells  (NumCells),
+      .NumEngines(Cfg.num_engines)
+  ) u_idle (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // ===========================================================================
   // Failure reporting
   // ===========================================================================
