@@ -210,6 +210,7 @@ module mzd_sched
   // ===========================================================================
 
   logic [  NumCells-1:0] jobs_full;
+  logic [  NumCells-1:0] unreleased;
   logic [NumEngines-1:0] ref_space;
   logic [NumEngines-1:0] queue_space;
 
@@ -223,6 +224,7 @@ module mzd_sched
       .cell_reset_i      (cell_reset),
       .vec_count_i       (vec_count_i),
       .in_stalled_i      (in_stalled_i),
+      .unreleased_i      (unreleased),
       .cur_ready_i       (cur_ready),
       .cur_slot_i        (cur_slot),
       .cur_meta_i        (cur_meta),
@@ -298,6 +300,7 @@ module mzd_sched
       .job_done_i        (job_done_i),
       .jobs_full_o       (jobs_full),
       .jobs_empty_o      (jobs_empty),
+      .unreleased_o      (unreleased),
       .engine_space_o    (ref_space),
       .release_valid_o   (release_valid_o),
       .release_cell_o    (release_cell_o),

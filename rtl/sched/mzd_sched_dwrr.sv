@@ -22,6 +22,7 @@ module mzd_sched_dwrr
     // ingress counters
     input  logic            [  NumCells-1:0][VecCountW-1:0] vec_count_i,
     input  logic            [  NumCells-1:0]                in_stalled_i,
+    input  logic            [  NumCells-1:0]                unreleased_i,
     // current tile per cell
     input  logic            [  NumCells-1:0]                cur_ready_i,
     input  logic            [  NumCells-1:0][ CtxSlotW-1:0] cur_slot_i,
@@ -101,6 +102,7 @@ module mzd_sched_dwrr
   logic           [    TileVecW-1:0]                load_index_q;
   logic           [    DeficitW-1:0]                load_deficit_q;
   logic                                             load_stalled_q;
+  logic                                             load_unreleased_q;
   logic           [     InAddrW-1:0]                load_rd_ptr_q;
   logic           [    OutAddrW-1:0]                load_out_ptr_q;
 
@@ -365,43 +367,46 @@ module mzd_sched_dwrr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_cfg_q     <= '0;
-      load_meta_q    <= '0;
-      load_slot_q    <= '0;
-      load_ready_q   <= 1'b0;
-      load_present_q <= '0;
-      load_index_q   <= '0;
-      load_deficit_q <= '0;
-      load_stalled_q <= 1'b0;
-      load_rd_ptr_q  <= '0;
-      load_out_ptr_q <= '0;
-      size_q         <= '0;
-      rec_per_vec_q  <= '0;
-      partial_q      <= 1'b0;
-      present_zero_q <= 1'b0;
-      last_q         <= 1'b0;
-      release_q      <= '0;
-      rec_q          <= '0;
-      rd_next_q      <= '0;
-      out_next_q     <= '0;
+      load_cfg_q        <= '0;
+      load_meta_q       <= '0;
+      load_slot_q       <= '0;
+      load_ready_q      <= 1'b0;
+      load_present_q    <= '0;
+      load_index_q      <= '0;
+      load_deficit_q    <= '0;
+      load_stalled_q    <= 1'b0;
+      load_unreleased_q <= 1'b0;
+      load_rd_ptr_q     <= '0;
+      load_out_ptr_q    <= '0;
+      size_q            <= '0;
+      rec_per_vec_q     <= '0;
+      partial_q         <= 1'b0;
+      present_zero_q    <= 1'b0;
+      last_q            <= 1'b0;
+      release_q         <= '0;
+      rec_q             <= '0;
+      rd_next_q         <= '0;
+      out_next_q        <= '0;
     end else begin
       if (turn_state_q == JobLoad) begin
-        load_cfg_q     <= cell_cfg_i[turn_cell_q];
-        load_meta_q    <= cur_meta_i[turn_cell_q];
-        load_slot_q    <= cur_slot_i[turn_cell_q];
-        load_ready_q   <= cur_ready_i[turn_cell_q];
-        load_present_q <= vec_count_q[turn_cell_q] - dispatched_q[turn_cell_q];
-        load_index_q   <= next_index_q[turn_cell_q];
-        load_deficit_q <= deficit_q[turn_cell_q];
-        load_stalled_q <= stalled_q[turn_cell_q];
-        load_rd_ptr_q  <= rd_ptr_q[turn_cell_q];
-        load_out_ptr_q <= out_ptr_q[turn_cell_q];
+        load_cfg_q        <= cell_cfg_i[turn_cell_q];
+        load_meta_q       <= cur_meta_i[turn_cell_q];
+        load_slot_q       <= cur_slot_i[turn_cell_q];
+        load_ready_q      <= cur_ready_i[turn_cell_q];
+        load_present_q    <= vec_count_q[turn_cell_q] - dispatched_q[turn_cell_q];
+        load_index_q      <= next_index_q[turn_cell_q];
+        load_deficit_q    <= deficit_q[turn_cell_q];
+        load_stalled_q    <= stalled_q[turn_cell_q];
+        load_unreleased_q <= unreleased_i[turn_cell_q];
+        load_rd_ptr_q     <= rd_ptr_q[turn_cell_q];
+        load_out_ptr_q    <= out_ptr_q[turn_cell_q];
       end
 
       if (turn_state_q == JobSize) begin
         size_q         <= size_next;
         rec_per_vec_q  <= rec_per_vec;
-        partial_q      <= present_cap < size_limit && !load_stalled_q;
+        // a short job only when no release of the cell can still make room
+        partial_q      <= present_cap < size_limit && !(load_stalled_q && !load_unreleased_q);
         present_zero_q <= load_present_q == '0;
       end
 
@@ -431,10 +436,19 @@ module mzd_sched_dwrr
 
   logic [DeficitW:0] deficit_sum;
   logic [DeficitW:0] deficit_top;
+  logic [DeficitW:0] deficit_next;
 
+  // A cell gets a new grant only once its deficit is below one quantum.
+  // Stacking grants on a blocked cell would split a later turn into a 32- and
+  // a 31-vector job, and the short one costs the engine a context load.
   always_comb begin
     deficit_sum = {1'b0, deficit_q[turn_cell_q]} + {cell_cfg_i[turn_cell_q].weight, 5'b0};
     deficit_top = {1'b0, cell_cfg_i[turn_cell_q].weight, 5'b11111};
+    deficit_next = (deficit_q[turn_cell_q] < DeficitW'(QuantumVectors)) ? deficit_sum
+                                                                       : {1'b0, deficit_q[turn_cell_q]};
+    if (deficit_next > deficit_top) begin
+      deficit_next = deficit_top;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -465,7 +479,7 @@ module mzd_sched_dwrr
             deficit_q[c] <= '0;
           end else if (turn_cell_q == CellIdxW'(c)) begin
             if (turn_state_q == TurnStart) begin
-              deficit_q[c] <= DeficitW'((deficit_sum > deficit_top) ? deficit_top : deficit_sum);
+              deficit_q[c] <= DeficitW'(deficit_next);
             end else if (turn_state_q == JobCheck && !eligible && present_zero_q) begin
               deficit_q[c] <= '0;
             end else if (commit) begin

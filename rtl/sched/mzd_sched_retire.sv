@@ -28,6 +28,7 @@ module mzd_sched_retire
     // occupancy
     output logic [  NumCells-1:0] jobs_full_o,
     output logic [  NumCells-1:0] jobs_empty_o,
+    output logic [  NumCells-1:0] unreleased_o,
     output logic [NumEngines-1:0] engine_space_o,
     // ingress release
     output logic                  release_valid_o,
@@ -44,6 +45,7 @@ module mzd_sched_retire
   localparam int unsigned JobCntW = $clog2(JobDepth + 1);
   localparam int unsigned RefDepth = 8;
   localparam int unsigned RefCntW = $clog2(RefDepth + 1);
+  localparam int unsigned StallLag = 4;
 
   typedef struct packed {
     logic [CellW-1:0]   cell_id;
@@ -63,6 +65,8 @@ module mzd_sched_retire
   logic     [  NumCells-1:0][ JobIdxW-1:0]                 head_q;
   logic     [  NumCells-1:0][ JobIdxW-1:0]                 tail_q;
   logic     [  NumCells-1:0][ JobCntW-1:0]                 count_q;
+  logic     [  NumCells-1:0][ JobCntW-1:0]                 unreleased_q;
+  logic     [  NumCells-1:0][StallLag-1:0]                 recent_q;
 
   // ===========================================================================
   // Per-engine job references
@@ -147,6 +151,7 @@ module mzd_sched_retire
     for (int unsigned c = 0; c < NumCells; c++) begin
       jobs_full_o[c]  = count_q[c] == JobCntW'(JobDepth);
       jobs_empty_o[c] = count_q[c] == '0;
+      unreleased_o[c] = unreleased_q[c] != '0 || recent_q[c] != '0;
       release_want[c] = !jobs_empty_o[c] && read_done_q[c][head_q[c]] && !released_q[c][head_q[c]];
       commit_want[c]  = !jobs_empty_o[c] && released_q[c][head_q[c]] && rec_done_q[c][head_q[c]];
     end
@@ -176,31 +181,37 @@ module mzd_sched_retire
 
   logic [NumCells-1:0] push;
   logic [NumCells-1:0] pop;
+  logic [NumCells-1:0] freed;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
-      push[c] = dispatch_valid_i && dispatch_cell_i == CellW'(c);
-      pop[c]  = commit_any && commit_pick == CellIdxW'(c);
+      push[c]  = dispatch_valid_i && dispatch_cell_i == CellW'(c);
+      pop[c]   = commit_any && commit_pick == CellIdxW'(c);
+      freed[c] = release_any && release_pick == CellIdxW'(c);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_done_q <= '0;
-      rec_done_q  <= '0;
-      released_q  <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
-      count_q     <= '0;
+      read_done_q  <= '0;
+      rec_done_q   <= '0;
+      released_q   <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      unreleased_q <= '0;
+      recent_q     <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCells; c++) begin
         if (cell_reset_i[c]) begin
-          read_done_q[c] <= '0;
-          rec_done_q[c]  <= '0;
-          released_q[c]  <= '0;
-          head_q[c]      <= '0;
-          tail_q[c]      <= '0;
-          count_q[c]     <= '0;
+          read_done_q[c]  <= '0;
+          rec_done_q[c]   <= '0;
+          released_q[c]   <= '0;
+          head_q[c]       <= '0;
+          tail_q[c]       <= '0;
+          count_q[c]      <= '0;
+          unreleased_q[c] <= '0;
+          recent_q[c]     <= '0;
         end else begin
           // engine progress marks
           for (int unsigned e = 0; e < NumEngines; e++) begin
@@ -212,7 +223,7 @@ module mzd_sched_retire
             end
           end
 
-          if (release_any && release_pick == CellIdxW'(c)) begin
+          if (freed[c]) begin
             released_q[c][head_q[c]] <= 1'b1;
           end
 
@@ -225,7 +236,12 @@ module mzd_sched_retire
           if (pop[c]) begin
             head_q[c] <= head_q[c] + 1'b1;
           end
-          count_q[c] <= count_q[c] + JobCntW'(push[c]) - JobCntW'(pop[c]);
+          count_q[c]      <= count_q[c] + JobCntW'(push[c]) - JobCntW'(pop[c]);
+          unreleased_q[c] <= unreleased_q[c] + JobCntW'(push[c]) - JobCntW'(freed[c]);
+
+          // A release reaches the ingress stall flag four cycles later, so it
+          // still counts as pending until then.
+          recent_q[c]     <= {recent_q[c][StallLag-2:0], freed[c]};
         end
       end
     end
@@ -300,6 +316,9 @@ module mzd_sched_retire
   for (genvar c = 0; c < NumCells; c++) begin : g_cell_assert
     a_reset_when_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cell_reset_i[c] |-> jobs_empty_o[c]);
+
+    a_unreleased_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unreleased_q[c] <= count_q[c]);
 
     a_commit_after_release :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -339,8 +339,8 @@ task automatic test_deficit_keep();
   if (vec_at_block != 32 || vec_disp[0] != 32)
     fail($sformatf("blocked cell dispatched %0d vectors, expected 32", vec_disp[0]));
   if (min_deficit < 32) fail($sformatf("deficit fell to %0d while blocked", min_deficit));
-  if (deficit_now != 2 * 32 + 31)
-    fail($sformatf("deficit %0d, expected the cap of 95", deficit_now));
+  if (deficit_now != 32)
+    fail($sformatf("deficit %0d, expected 32, the unspent part of its grant", deficit_now));
   if (dispatched_jobs[1] - other_jobs < 10) fail("other cell did not keep running");
 
   drain_stall[0] = 0;
