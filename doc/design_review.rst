@@ -91,7 +91,7 @@ The table lists every finding.
      - 32 words of 256 bits per slot. The per-job stream is 25 words and is
        hidden behind the running job.
      - ``unit:order`` (``interval_64qam``), ``top:throughput_64qam``
-       (figure ``throughput_64qam_tile32``)
+       (figure ``throughput_64qam_k16_tile32_4cells``)
    * - R9
      - Prep at 256 cycles per tile halves throughput with 32-vector tiles.
      - Serious

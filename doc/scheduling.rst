@@ -254,7 +254,8 @@ Output ring limit               floor(out ring size / record beats), computed wi
                                 divider (record beats of 3 use a multiply by 171 and a
                                 shift by 9, exact below 96)
 Remaining deficit               see section 4
-Vectors present                 only while ``in_stalled_i[c]`` is asserted
+Vectors present                 only while ``in_stalled_i[c]`` is asserted and no job of
+                                the cell waits for its release
 =============================== =========================================================
 
 Record beats follow from the cell's MOD register at issue and the tile's Nt,
@@ -266,10 +267,15 @@ as ceil((8 + nbits) / 16). A cell is eligible when all of the following hold:
   ring size minus the beats reserved and not yet freed by ``out_free_*``,
 * its job FIFO (eight entries) has room.
 
-While ``in_stalled_i[c]`` is asserted and fewer vectors are present than the
-size above, the vectors present (at least one) form a shorter job, so no
-legal ring size can deadlock the cell. Note that a 64-beat output ring at
-256-QAM with four layers gives jobs of 21 vectors.
+When fewer vectors are present than the size above, the cell normally waits
+for more input. The vectors present (at least one) form a shorter job only
+while ``in_stalled_i[c]`` is asserted and no job of the cell waits for its
+release, so no legal ring size can deadlock the cell. A job waits from its
+dispatch until four cycles after its release is issued, which is when the
+stall flag first reflects the freed beats. While an earlier job still waits,
+its release will let more input in, and a short job issued then would cost
+the engine a context load. Note that a 64-beat output ring at 256-QAM with
+four layers gives jobs of 21 vectors.
 
 2.4 DWRR and Deficit Rules
 --------------------------
@@ -278,13 +284,17 @@ Deficit weighted round robin over cells picks whose jobs are issued. A cell
 is a candidate for a turn when it is ACTIVE and has input that has not been
 issued. Turns pass in cell order starting after the last cell served.
 
-* At the start of its turn a cell adds 32 x weight to its deficit, capped at
-  32 x weight + 31. The weight is read from ``cell_cfg_i`` at that moment.
+* At the start of its turn a cell whose deficit is below 32 adds 32 x weight
+  to it. A cell that still holds 32 or more gets no new grant. The deficit is
+  then capped at 32 x weight + 31, which only a weight change can exceed. The
+  weight is read from ``cell_cfg_i`` at that moment.
 * The cell is served while it is eligible and its deficit is not zero. Each
   job subtracts its vectors. Because the job size is limited to the deficit,
   a backlogged cell receives exactly 32 x weight vectors per turn.
 * The turn ends when the cell is not eligible or its deficit is zero. A cell
   blocked by its own rings, its context or a partial job keeps its deficit.
+  Because it gets no new grant while it holds a whole quantum, its deficit
+  stays a multiple of 32 when its jobs were, and its later jobs are not split.
   Only a cell with no unissued input has its deficit cleared. Any state other
   than ACTIVE also clears it.
 * While no engine has a free job slot the turn waits, so engine occupancy
@@ -350,7 +360,7 @@ the cell is blocked by its own rings, keeps its deficit but loses turns.
 Partitions must therefore be sized in proportion to weight. With four cells
 at weights 4:2:1:1, rings of 512, 256, 128 and 128 beats for both input and
 output give each cell its share within 0.000 points over every 8,192-vector
-window after the first 2,048 vectors, and within 1.09 points over every
+window after the first 2,048 vectors, and within 1.17 points over every
 window including start-up.
 
 2.9 Start Latency
@@ -367,7 +377,45 @@ K = 16), this gives 2,020 cycles, within the 4,096-cycle target. With all
 weights at 4 the bound becomes 4,708 cycles, so the target holds only at
 the reset weights.
 
-2.10 Verification
+2.10 Engine Occupancy
+---------------------
+
+An engine takes one vector every 8 cycles (16 at 256-QAM or K = 32) and
+holds a running and a queued job. The queued job's 25-word context stream
+is hidden only when the running job lasts longer than the stream, which
+takes about 50 cycles with the RAM port shared. Whole 32-vector jobs
+therefore keep both engines busy as long as some eligible cell has
+undispatched vectors, and every job shorter than about six vectors leaves a
+bubble. The grant rule of section 2.4 and the short-job rule of section 2.3
+are there so that a backlogged cell whose tiles are a multiple of 32 vectors,
+and whose rings hold more than its jobs in flight, issues only whole jobs.
+
+The top-level throughput test counts, per engine and over its measurement
+window, every cycle in which the engine could take a vector and did not.
+Each such cycle is given one of the causes in the table below, which the
+test prints with its rates.
+
+==============================  ==============================================
+Cause                           Condition
+==============================  ==============================================
+output_or_retire_backpressure   the engine's order ring is full, or no
+                                backlogged cell can be served and one is held
+                                by its job FIFO or output ring
+input_not_read                  the engine's job is loaded but its next vector
+                                packet has not arrived, or no backlogged cell
+                                can be served for lack of vectors present
+job_shorter_than_quantum        the queued job's context is still streaming
+                                and the job before it was shorter than 32
+context_stream_not_loaded       the queued job's context is still streaming
+                                after a whole job
+dispatch_in_progress            the engine has no job while some backlogged
+                                cell could be served
+no_eligible_cell                no ACTIVE cell has undispatched vectors
+tile_context_not_ready          no backlogged cell can be served and one waits
+                                for prep
+==============================  ==============================================
+
+2.11 Verification
 -----------------
 
 The unit testbench models the ingress counters, prep, the engines and the
@@ -379,17 +427,18 @@ Test                        Result
 =========================== ===================================================================
 sched_state                 all transitions, pulses and outputs as in section 1
 sched_job_size              jobs 32 32 6 32 26 12 at tile ends with weight 4, 22 22 20 with a
-                            45-beat output ring, 7 vectors first with a 20-beat input ring
+                            45-beat output ring, 7 10 10 10 10 10 7 with a 20-beat input ring
 sched_mod_change            64-beat output ring: 32-vector jobs at 64-QAM, 21-vector jobs
                             after the switch to 256-QAM
-sched_deficit_keep          cell blocked by its output ring holds deficit 95 (32 x 2 + 31)
-                            for 6,000 cycles while the other cell runs 61 jobs
-sched_order_two_engines     80 jobs of one cell, 50 finished ahead of an older job, releases
+sched_deficit_keep          cell of weight 2 blocked by its output ring after one 32-vector
+                            job holds deficit 32 for 6,000 cycles while the other cell runs
+                            48 jobs
+sched_order_two_engines     72 jobs of one cell, 47 finished ahead of an older job, releases
                             and commits in issue order
 sched_flush                 held 300 cycles by each of prep, jobs and drain alone
 sched_fault_quarantine      no job of the faulted cell after the fault, the others keep running
-sched_start_latency         worst 883 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation         14,443 context words matched the cell and tile of their job
-sched_dwrr_fairness         shares as in section 8, 4.04 cycles per vector
+sched_start_latency         worst 482 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation         14,431 context words matched the cell and tile of their job
+sched_dwrr_fairness         shares as in section 2.8, 3.99 cycles per vector
 =========================== ===================================================================
 

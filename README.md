@@ -47,7 +47,7 @@ NumPy, and for synthesis the OpenROAD flow with its ASAP7 platform in
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30). Row m10 left the table when the short-job line it changed was rewritten, and the remaining 29 were not run again after that change |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz |
 
 The test command of continuous integration is `make test`, called from
@@ -70,14 +70,15 @@ The test command of continuous integration is `make test`, called from
 ## Measured Results
 
 Every figure below was printed by the make target named with it, on seed 1.
-The targets are those of the requirements.
+The targets are those of the requirements. The throughput cases have 4
+layers and Nr 16 and are measured from record 1/8 to record 7/8 of the run,
+which is at least eight tiles per cell after start-up.
 
 | Figure | Condition | Result | Target | Make target |
 |---|---|---|---|---|
-| Aggregate throughput | 4 cells, 4 layers, Nr 16, 64-QAM, K 16, tiles of 32, a change of cell at every job | 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
-| Aggregate throughput | 2 cells, 512-beat rings, tiles of 256 | 0.2438 vectors/cycle (missed) | 0.25 | `make test-top-throughput_64qam` |
-| Aggregate throughput | 1 cell, 1,024-beat ring, tiles of 256 | 0.2475 vectors/cycle (missed) | 0.25 | `make test-top-throughput_64qam` |
-| Aggregate throughput | 256-QAM, K 16, 2 cells, tiles of 256 | 0.1244 vectors/cycle (missed) | 0.125 | `make test-top-throughput_64qam` |
+| Aggregate throughput | 64-QAM, K 16: 1 cell (1,024-beat ring) and 2 cells (512) with tiles of 256, 1 cell (1,024) and 4 cells (256) with tiles of 32 | 0.2500, 0.2500, 0.2500, 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
+| Aggregate throughput | 256-QAM, K 16, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
+| Engine idle cycles | every case above, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 256, 8,192-vector windows | 1.685, 0.903, 1.172, 1.563 points | 2 | `make test-top-fairness` |
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 32 | 1.941, 2.124 (missed), 0.781, 0.391 points | 2 | `make test-top-fairness` |
 | Cost of a stalled cell to the others | fairness set with a fifth cell stalled | -0.29 % | 2 % | `make test-top-fairness` |
@@ -117,14 +118,13 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
-- Throughput with 256-vector tiles misses the target: 0.2438 vectors/cycle with two cells and 512-beat rings, 0.2475 with one cell and a 1,024-beat ring, and 0.1244 at 256-QAM against 0.125. With 32-vector tiles and a change of cell at every job the rate is 0.2500. The cause is not found. `top:throughput_64qam` is listed in `dv/known_failures.txt`.
 - Fairness with 32-vector tiles and rings of 448, 224, 112 and 112 beats misses the 2-point limit for the weight-2 cell (2.124 points). With 256-vector tiles every cell is within 1.7 points. `top:fairness` is listed in `dv/known_failures.txt`.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The coverage and formal targets are not built yet: no line, branch or cover-point figures and no SymbiYosys proofs exist.
 - In the top-level cases every 256-QAM tile uses REUSE_ORDER, because almost no 256-QAM vector clears the ordering margin of the stimulus writer. MMSE ordering at 256-QAM is tested in `unit:order` only.
-- Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector.
+- Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - mzd_llr takes each cell's output ring base and size from the records it writes, because it has no configuration port. This holds because rings change only while a cell is disabled.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
