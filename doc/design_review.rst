@@ -125,8 +125,8 @@ The table lists every finding.
      - Serious
      - Four context slots per cell (CtxSlots), so a full weight-4 turn of
        32-vector tiles is prepared ahead. The context RAM grows to 1,024 words.
-     - ``top:fairness`` with 32-vector tiles, a known failure at 2.124
-       points for the weight-2 cell
+     - ``top:fairness`` with 32-vector tiles (worst deviation 1.563 points,
+       weight-2 cell)
    * - S2
      - FLUSH waits only for prep and the engines. A record already half sent,
        or a vector still in the LLR pipeline, is cut or written into a ring

@@ -37,10 +37,10 @@ module tb_idle_monitor #(
       "dispatch_in_progress"
   };
 
-  bit      active = 1'b0;
-  longint  window_cycles;
-  longint  idle     [NumEngines][CauseCount];
-  longint  issued   [NumEngines];
+  bit     active = 1'b0;
+  longint window_cycles;
+  longint idle          [NumEngines] [CauseCount];
+  longint issued        [NumEngines];
 
   task automatic clear();
     window_cycles = 0;
@@ -92,7 +92,7 @@ module tb_idle_monitor #(
 
   logic   [NumEngines-1:0] engine_open;
   logic   [NumEngines-1:0] engine_issue;
-  cause_e                  engine_cause[NumEngines];
+  cause_e                  engine_cause [NumEngines];
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     logic   open;
@@ -115,14 +115,15 @@ module tb_idle_monitor #(
           && tb_top.u_dut.g_engine[e].u_engine.u_order.chol_done_q[
           tb_top.u_dut.g_engine[e].u_engine.u_order.issue_ptr_q];
       runnable = tb_top.u_dut.g_engine[e].u_engine.u_order.job_runnable;
-      full = tb_top.u_dut.g_engine[e].u_engine.u_order.ring_count_q
-          >= $bits(tb_top.u_dut.g_engine[e].u_engine.u_order.ring_count_q)'(mzd_order_pkg::OutSlots);
+      full = tb_top.u_dut.g_engine[e].u_engine.u_order.ring_count_q >=
+          $bits(tb_top.u_dut.g_engine[e].u_engine.u_order.ring_count_q)'(mzd_order_pkg::OutSlots);
       have_input = tb_top.u_dut.g_engine[e].u_engine.u_order.pkt_valid;
 
       // a job already issued to the engine comes first, then the cells
       if (full) cause = CauseBackPressure;
       else if (runnable && !have_input) cause = CauseInput;
-      else if (queued && !loaded) cause = (last_vectors < QuantumVectors) ? CauseShortJob : CauseStream;
+      else if (queued && !loaded)
+        cause = (last_vectors < QuantumVectors) ? CauseShortJob : CauseStream;
       else if (queued) cause = CauseDispatch;
       else if (backlog == '0) cause = CauseNoCell;
       else if (ready != '0) cause = CauseDispatch;
@@ -171,8 +172,8 @@ module tb_idle_monitor #(
 
   task automatic report(input string name);
     for (int e = 0; e < NumEngines; e++) begin
-      $display("IDLE %s engine %0d: %0d vectors issued, %0d idle cycles in %0d", name, e, issued[e],
-               total_idle(e), window_cycles);
+      $display("IDLE %s engine %0d: %0d vectors issued, %0d idle cycles in %0d", name, e,
+               issued[e], total_idle(e), window_cycles);
       for (int k = 0; k < CauseCount; k++) begin
         $display("IDLE %s engine %0d %-30s %8d", name, e, CauseName[k], idle[e][k]);
       end

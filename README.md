@@ -79,9 +79,9 @@ which is at least eight tiles per cell after start-up.
 | Aggregate throughput | 64-QAM, K 16: 1 cell (1,024-beat ring) and 2 cells (512) with tiles of 256, 1 cell (1,024) and 4 cells (256) with tiles of 32 | 0.2500, 0.2500, 0.2500, 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 256-QAM, K 16, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
 | Engine idle cycles | every case above, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
-| Fairness, worst window deviation | weights 4:2:1:1, tiles of 256, 8,192-vector windows | 1.685, 0.903, 1.172, 1.563 points | 2 | `make test-top-fairness` |
-| Fairness, worst window deviation | weights 4:2:1:1, tiles of 32 | 1.941, 2.124 (missed), 0.781, 0.391 points | 2 | `make test-top-fairness` |
-| Cost of a stalled cell to the others | fairness set with a fifth cell stalled | -0.29 % | 2 % | `make test-top-fairness` |
+| Fairness, worst window deviation | weights 4:2:1:1, tiles of 256, 8,192-vector windows | 0.000, 0.000, 0.000, 0.000 points | 2 | `make test-top-fairness` |
+| Fairness, worst window deviation | weights 4:2:1:1, tiles of 32 | 1.172, 1.563, 0.391, 0.391 points | 2 | `make test-top-fairness` |
+| Cost of a stalled cell to the others | fairness set with a fifth cell stalled | -0.19 % | 2 % | `make test-top-fairness` |
 | Cost of a stalled cell to the others | three cells running, one stalled | 0.0119 % | 2 % | `make test-top-isolation_stall` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3 | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
 | Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 1,177 cycles | 4,096 | `make test-top-start_latency` |
@@ -118,7 +118,6 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
-- Fairness with 32-vector tiles and rings of 448, 224, 112 and 112 beats misses the 2-point limit for the weight-2 cell (2.124 points). With 256-vector tiles every cell is within 1.7 points. `top:fairness` is listed in `dv/known_failures.txt`.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
