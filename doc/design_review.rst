@@ -31,9 +31,10 @@ The table lists every finding.
        reserved output ring, is counted ineligible and loses its deficit, so the
        shares come out near 33/33/17/17%.
      - Serious
-     - A cell with undispatched input keeps its deficit (capped at 32 x weight
-       + 31) while blocked by its own rings, context or a partial job. The turn
-       waits while no engine slot is free. Rings are sized by weight.
+     - A cell with undispatched input keeps its deficit while blocked by its
+       own rings, context or a partial job, and gets no new grant while it
+       holds 32 or more. The turn waits while no engine slot is free. Rings
+       are sized by weight.
      - ``unit:sched`` (``sched_deficit_keep``, ``sched_dwrr_fairness``),
        ``top:fairness``
    * - R2
@@ -42,8 +43,10 @@ The table lists every finding.
        Likewise a tiny input ring or a sender of whole packets only.
      - Serious
      - Job size is min(32, left in tile, floor(output ring / record beats),
-       remaining deficit). "Input full" means less room than one vector
-       packet. Enable refuses rings below the minimum sizes.
+       remaining deficit). The vectors present form a shorter job when the
+       input is full and no job of the cell awaits its release. "Input full"
+       means less room than one vector packet. Enable refuses rings below the
+       minimum sizes.
      - ``unit:sched`` (``sched_mod_change``, ``sched_job_size``),
        ``unit:csr`` (``enable_checks``)
    * - R3
