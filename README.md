@@ -82,9 +82,9 @@ which is at least eight tiles per cell after start-up.
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 256, 8,192-vector windows | 0.000, 0.000, 0.000, 0.000 points | 2 | `make test-top-fairness` |
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 32 | 1.172, 1.563, 0.391, 0.391 points | 2 | `make test-top-fairness` |
 | Cost of a stalled cell to the others | fairness set with a fifth cell stalled | -0.19 % | 2 % | `make test-top-fairness` |
-| Cost of a stalled cell to the others | three cells running, one stalled | 0.0119 % | 2 % | `make test-top-isolation_stall` |
+| Cost of a stalled cell to the others | three cells running, one stalled | 0.0000 % | 2 % | `make test-top-isolation_stall` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3 | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
-| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 1,177 cycles | 4,096 | `make test-top-start_latency` |
+| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 947 cycles | 4,096 | `make test-top-start_latency` |
 | Hard-decision bit errors, block / model | 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 421/414, 160/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
 | Hard-decision bit errors, block / model | 64-QAM, K 16, 14 / 17 / 20 dB, 6,144 bits each | 500/493, 177/176, 80/82 | at most 1.1 x model | `make test-top-accuracy_64qam` |
 | LLR sign agreement where the model's magnitude exceeds 1 | both sets above | 100 % of 11,546 and 17,459 bits | 99.5 % | `make test-top-accuracy_16qam`, `..._64qam` |
