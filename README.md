@@ -78,7 +78,8 @@ which is at least eight tiles per cell after start-up.
 |---|---|---|---|---|
 | Aggregate throughput | 64-QAM, K 16: 1 cell (1,024-beat ring) and 2 cells (512) with tiles of 256, 1 cell (1,024) and 4 cells (256) with tiles of 32 | 0.2500, 0.2500, 0.2500, 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 256-QAM, K 16, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
-| Engine idle cycles | every case above, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
+| Aggregate throughput | 64-QAM, K 32, 8/16/32/4 corner build (4 engines), the same four cases | 0.2084, 0.2500, 0.2000, 0.2500 vectors/cycle | 0.125 | `make -f dv/tb/tb.mk BUILD=build/tb_8_16_32_4 CORNER=8_16_32_4 TEST=throughput_64qam run` |
+| Engine idle cycles | every K 16 case above in the default build, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 256, 8,192-vector windows | 0.000, 0.000, 0.000, 0.000 points | 2 | `make test-top-fairness` |
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 32 | 1.172, 1.563, 0.391, 0.391 points | 2 | `make test-top-fairness` |
 | Cost of a stalled cell to the others | fairness set with a fifth cell stalled | -0.19 % | 2 % | `make test-top-fairness` |
@@ -118,7 +119,7 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
-- The K = 32 throughput cases (target 0.125 vectors/cycle) run only in the 8/16/32/4 corner build, with `make -f dv/tb/tb.mk BUILD=build/tb_8_16_32_4 CORNER=8_16_32_4 TEST=throughput_64qam run`. No make target of the test list runs them, and they have not been run yet. The default build prints a SKIP line for them.
+- The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
