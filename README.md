@@ -47,7 +47,7 @@ NumPy, and for synthesis the OpenROAD flow with its ASAP7 platform in
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30). Row m10 left the table when the short-job line it changed was rewritten, and the remaining 29 were not run again after that change |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz |
 
 The test command of continuous integration is `make test`, called from
@@ -70,14 +70,16 @@ The test command of continuous integration is `make test`, called from
 ## Measured Results
 
 Every figure below was printed by the make target named with it, on seed 1.
-The targets are those of the requirements.
+The targets are those of the requirements. The throughput cases have 4
+layers and Nr 16 and are measured from record 1/8 to record 7/8 of the run,
+which is at least eight tiles per cell after start-up.
 
 | Figure | Condition | Result | Target | Make target |
 |---|---|---|---|---|
-| Aggregate throughput | 4 cells, 4 layers, Nr 16, 64-QAM, K 16, tiles of 32, a change of cell at every job | 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
-| Aggregate throughput | 2 cells, 512-beat rings, tiles of 256 | 0.2438 vectors/cycle (missed) | 0.25 | `make test-top-throughput_64qam` |
-| Aggregate throughput | 1 cell, 1,024-beat ring, tiles of 256 | 0.2475 vectors/cycle (missed) | 0.25 | `make test-top-throughput_64qam` |
-| Aggregate throughput | 256-QAM, K 16, 2 cells, tiles of 256 | 0.1244 vectors/cycle (missed) | 0.125 | `make test-top-throughput_64qam` |
+| Aggregate throughput | 64-QAM, K 16: 1 cell (1,024-beat ring) and 2 cells (512) with tiles of 256, 1 cell (1,024) and 4 cells (256) with tiles of 32 | 0.2500, 0.2500, 0.2500, 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
+| Aggregate throughput | 256-QAM, K 16, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
+| Aggregate throughput | 64-QAM, K 32, 8/16/32/4 corner build (4 engines), the same four cases | 0.2084, 0.2500, 0.2000, 0.2500 vectors/cycle | 0.125 | `make -f dv/tb/tb.mk BUILD=build/tb_8_16_32_4 CORNER=8_16_32_4 TEST=throughput_64qam run` |
+| Engine idle cycles | every K 16 case above in the default build, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
 | Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,127, 2,079, 992 (missed), 992 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Fairness, worst count per cell in an 8,192-record window | same, tiles of 32 | 3,578 (missed), 2,144 (missed), 1,247 (missed), 1,247 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats | 0.0090 % | 2 % | `make test-top-fairness` |
@@ -86,7 +88,7 @@ The targets are those of the requirements.
 | Cost of a cell whose vectors are flagged PIVOT | three cells running, the fourth on a rank-deficient tile, against a healthy tile of the same shape | 0.0712 % | 2 % | `make test-top-isolation_pivot` |
 | 256-QAM records under MMSE ordering | 273 vectors in real and complex mode, 107 of them with more than one allowed order | every permutation allowed, all equal to the model's stable order | an allowed order, LLRs within the datapath tolerance | `make test-top-order_256qam` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3 | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
-| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 1,177 cycles | 4,096 | `make test-top-start_latency` |
+| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 947 cycles | 4,096 | `make test-top-start_latency` |
 | Hard-decision bit errors, block / model | 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 421/414, 160/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
 | Hard-decision bit errors, block / model | 64-QAM, K 16, 14 / 17 / 20 dB, 6,144 bits each | 500/493, 177/176, 80/82 | at most 1.1 x model | `make test-top-accuracy_64qam` |
 | LLR sign agreement where the model's magnitude exceeds 1 | both sets above | 100 % of 11,546 and 17,459 bits | 99.5 % | `make test-top-accuracy_16qam`, `..._64qam` |
@@ -120,15 +122,15 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
-- Throughput with 256-vector tiles misses the target: 0.2438 vectors/cycle with two cells and 512-beat rings, 0.2475 with one cell and a 1,024-beat ring, and 0.1244 at 256-QAM against 0.125. With 32-vector tiles and a change of cell at every job the rate is 0.2500. The cause is not found. `top:throughput_64qam` is listed in `dv/known_failures.txt`.
 - Fairness misses the 2 % limit, which is relative to each cell's own share. With 256-vector tiles the weight-1 cells receive 992 records in their worst 8,192-record window against 1,024 +-20, one 32-vector turn short. Those windows start within the first 512 records, and the later windows stay within 1,016 to 1,032. With 32-vector tiles every cell misses the limit, the weight-4 cell receiving 3,578 records against 4,096 +-81 (3,712 in the windows from record 512 on) and each weight-1 cell 1,247 against 1,024 +-20. The limit of a weight-1 cell (20 records) is smaller than one turn of 32 vectors, so a single turn lost or gained in a window fails it. `top:fairness` is listed in `dv/known_failures.txt`.
 - `unit:sched` (`sched_dwrr_fairness`) still checks the share deviation in points of the whole stream against 2 points, not against 2 % of each cell's share.
+- The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The coverage and formal targets are not built yet: no line, branch or cover-point figures and no SymbiYosys proofs exist.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
-- Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector.
+- Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - mzd_llr takes each cell's output ring base and size from the records it writes, because it has no configuration port. This holds because rings change only while a cell is disabled.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
