@@ -13,7 +13,7 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
               reset_midtraffic throughput_64qam fairness start_latency weight_change
 EXTRA_TESTS := unit:order/run-printed corner:1_4_4_1 corner:8_16_32_4
 
-.PHONY: all lint test elab synth mutants model clean
+.PHONY: all lint test elab formal synth mutants model clean
 
 all: lint test elab
 
@@ -51,6 +51,15 @@ test-top-%:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/bmc ingress/cover llr/bmc llr/cover \
+                sched/bmc_e1 sched/bmc_reenable sched/cover_e1
+
+formal:
+	bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_TASKS)
 
 SYNTH_TOP ?= mzd_top
 

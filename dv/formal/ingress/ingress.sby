@@ -1,0 +1,36 @@
+# =============================================================================
+# ingress.sby : mzd_ingress proofs with two cells
+# =============================================================================
+
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 16
+
+[engines]
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_ingress_rr.sv mzd_ingress_hdr_decode.sv mzd_ingress_header.sv mzd_ingress_cell.sv mzd_ingress_credit.sv mzd_ingress_banks.sv mzd_ingress_rdport.sv mzd_ingress.sv ingress_formal.sv --top ingress_formal
+prep -top ingress_formal
+setundef -undriven -anyseq
+
+[files]
+rtl/pkg/mzd_pkg.sv
+rtl/common/mzd_fifo.sv
+dv/formal/common/mzd_ram_sp.sv
+rtl/ingress/mzd_ingress_rr.sv
+rtl/ingress/mzd_ingress_hdr_decode.sv
+rtl/ingress/mzd_ingress_header.sv
+rtl/ingress/mzd_ingress_cell.sv
+rtl/ingress/mzd_ingress_credit.sv
+rtl/ingress/mzd_ingress_banks.sv
+rtl/ingress/mzd_ingress_rdport.sv
+rtl/ingress/mzd_ingress.sv
+dv/formal/ingress/ingress_formal.sv

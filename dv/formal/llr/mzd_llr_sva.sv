@@ -1,0 +1,134 @@
+// =============================================================================
+// mzd_llr_sva.sv : bound checker for mzd_llr output order
+// =============================================================================
+
+module mzd_llr_sva
+  import mzd_pkg::*;
+#(
+    parameter  mzd_pkg::mzd_cfg_t Cfg      = mzd_pkg::MzdCfgDefault,
+    localparam int unsigned       NumCells = Cfg.num_cells
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              commit_valid_i,
+    input logic              [   CellW-1:0]  commit_cell_i,
+    input logic              [  OutAddrW:0]  commit_beats_i,
+    input logic              [NumCells-1:0]  out_flush_i,
+    input mzd_axis_out_req_t                 axis_req_o,
+    input mzd_axis_out_rsp_t                 axis_rsp_i
+);
+
+  localparam int unsigned IndexByte = 4;
+  localparam int unsigned FormatByte = 5;
+  localparam int unsigned TagByte = 6;
+
+  // ===========================================================================
+  // Record tracking per cell
+  // ===========================================================================
+
+  logic                                out_fire;
+  logic [   CellW-1:0]                 out_cell;
+  logic [NumCells-1:0][1:0]            beat_q;
+  logic [NumCells-1:0][1:0]            length_q;
+  logic [NumCells-1:0]                 seen_q;
+  logic [NumCells-1:0][IndexW-1:0]     last_index_q;
+  logic [NumCells-1:0][TagW-1:0]       last_tag_q;
+  logic [NumCells-1:0][OutAddrW+16:0]  owed_q;
+  logic [1:0]                          head_length;
+  logic [IndexW-1:0]                   head_index;
+  logic [TagW-1:0]                     head_tag;
+
+  assign out_fire    = axis_req_o.tvalid && axis_rsp_i.tready;
+  assign out_cell    = CellW'(axis_req_o.tdest);
+  assign head_length = 2'(mzd_rec_beats(axis_req_o.tdata[8*FormatByte+2+:NtW],
+                                        axis_req_o.tdata[8*FormatByte+:BitsAxisW]));
+  assign head_index  = axis_req_o.tdata[8*IndexByte+:IndexW];
+  assign head_tag    = axis_req_o.tdata[8*TagByte+:TagW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q       <= '0;
+      length_q     <= '0;
+      seen_q       <= '0;
+      last_index_q <= '0;
+      last_tag_q   <= '0;
+      owed_q       <= '0;
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        logic [OutAddrW+16:0] owed;
+        owed = owed_q[c];
+        if (commit_valid_i && commit_cell_i == CellW'(c)) begin
+          owed = owed + (OutAddrW + 17)'(commit_beats_i);
+        end
+        if (out_flush_i[c]) begin
+          owed = '0;
+          seen_q[c] <= 1'b0;
+          beat_q[c] <= '0;
+        end else if (out_fire && out_cell == CellW'(c)) begin
+          owed = owed - 1'b1;
+          if (beat_q[c] == '0) begin
+            length_q[c]     <= head_length;
+            last_index_q[c] <= head_index;
+            last_tag_q[c]   <= head_tag;
+            seen_q[c]       <= 1'b1;
+          end
+          beat_q[c] <= axis_req_o.tlast ? '0 : beat_q[c] + 1'b1;
+        end
+        owed_q[c] <= owed;
+      end
+    end
+  end
+
+  // the first beat of a record follows the previous record of its cell
+  logic head_follows;
+  logic last_at_end;
+
+  always_comb begin
+    head_follows = 1'b1;
+    last_at_end  = 1'b1;
+    if (int'(out_cell) < NumCells) begin
+      if (beat_q[out_cell] == '0 && seen_q[out_cell]) begin
+        head_follows = (head_index == '0) ||
+            (head_tag == last_tag_q[out_cell] && head_index == last_index_q[out_cell] + 1'b1);
+      end
+      last_at_end = axis_req_o.tlast == (beat_q[out_cell] == (beat_q[out_cell] == '0
+          ? head_length - 1'b1 : length_q[out_cell] - 1'b1));
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  a_out_cell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_fire |-> int'(out_cell) < NumCells);
+
+  a_record_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_fire |-> head_follows);
+
+  a_record_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_fire |-> last_at_end);
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    a_sent_committed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_fire && out_cell == CellW'(c) |-> owed_q[c] != '0);
+
+    a_flush_between_records :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_flush_i[c] |-> beat_q[c] == '0);
+  end
+
+endmodule
+
+bind mzd_llr mzd_llr_sva #(
+    .Cfg(Cfg)
+) u_llr_sva (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .commit_valid_i(commit_valid_i),
+    .commit_cell_i (commit_cell_i),
+    .commit_beats_i(commit_beats_i),
+    .out_flush_i   (out_flush_i),
+    .axis_req_o    (axis_req_o),
+    .axis_rsp_i    (axis_rsp_i)
+);
