@@ -6,10 +6,14 @@ module mzd_llr_sva
   import mzd_pkg::*;
 #(
     parameter  mzd_pkg::mzd_cfg_t Cfg      = mzd_pkg::MzdCfgDefault,
-    localparam int unsigned       NumCells = Cfg.num_cells
+    localparam int unsigned       NumCells = Cfg.num_cells,
+    localparam int unsigned       NumEngines = Cfg.num_engines
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
+    input logic              [NumEngines-1:0] tree_valid_i,
+    input mzd_tree_vec_t     [NumEngines-1:0] tree_vec_i,
+    input logic              [NumEngines-1:0] tree_ready_o,
     input logic                              commit_valid_i,
     input logic              [   CellW-1:0]  commit_cell_i,
     input logic              [  OutAddrW:0]  commit_beats_i,
@@ -30,9 +34,9 @@ module mzd_llr_sva
   logic [   CellW-1:0]                 out_cell;
   logic [NumCells-1:0][1:0]            beat_q;
   logic [NumCells-1:0][1:0]            length_q;
-  logic [NumCells-1:0]                 seen_q;
-  logic [NumCells-1:0][IndexW-1:0]     last_index_q;
-  logic [NumCells-1:0][TagW-1:0]       last_tag_q;
+  logic [IndexW+TagW-1:0]              expect_q     [NumCells][int];
+  int                                  read_off_q   [NumCells];
+  int                                  ring_size_q  [NumCells];
   logic [NumCells-1:0][OutAddrW+16:0]  owed_q;
   logic [1:0]                          head_length;
   logic [IndexW-1:0]                   head_index;
@@ -49,11 +53,22 @@ module mzd_llr_sva
     if (!rst_ni) begin
       beat_q       <= '0;
       length_q     <= '0;
-      seen_q       <= '0;
-      last_index_q <= '0;
-      last_tag_q   <= '0;
       owed_q       <= '0;
+      for (int c = 0; c < NumCells; c++) begin
+        expect_q[c].delete();
+        read_off_q[c]  <= 0;
+        ring_size_q[c] <= 1;
+      end
     end else begin
+      // records are expected at the ring offset their vector carries
+      for (int e = 0; e < NumEngines; e++) begin
+        if (tree_valid_i[e] && tree_ready_o[e] && int'(tree_vec_i[e].info.cell_id) < NumCells) begin
+          expect_q[tree_vec_i[e].info.cell_id][int'(tree_vec_i[e].info.out_offset)] =
+              {tree_vec_i[e].info.tag, tree_vec_i[e].info.index};
+          ring_size_q[tree_vec_i[e].info.cell_id] <= int'(tree_vec_i[e].info.out_size);
+        end
+      end
+
       for (int c = 0; c < NumCells; c++) begin
         logic [OutAddrW+16:0] owed;
         owed = owed_q[c];
@@ -62,15 +77,15 @@ module mzd_llr_sva
         end
         if (out_flush_i[c]) begin
           owed = '0;
-          seen_q[c] <= 1'b0;
           beat_q[c] <= '0;
+          read_off_q[c] <= 0;
+          expect_q[c].delete();
         end else if (out_fire && out_cell == CellW'(c)) begin
           owed = owed - 1'b1;
           if (beat_q[c] == '0) begin
-            length_q[c]     <= head_length;
-            last_index_q[c] <= head_index;
-            last_tag_q[c]   <= head_tag;
-            seen_q[c]       <= 1'b1;
+            length_q[c] <= head_length;
+            expect_q[c].delete(read_off_q[c]);
+            read_off_q[c] <= (read_off_q[c] + int'(head_length)) % ring_size_q[c];
           end
           beat_q[c] <= axis_req_o.tlast ? '0 : beat_q[c] + 1'b1;
         end
@@ -79,7 +94,7 @@ module mzd_llr_sva
     end
   end
 
-  // the first beat of a record follows the previous record of its cell
+  // the first beat of a record is the record stored at the cell's read offset
   logic head_follows;
   logic last_at_end;
 
@@ -87,9 +102,9 @@ module mzd_llr_sva
     head_follows = 1'b1;
     last_at_end  = 1'b1;
     if (int'(out_cell) < NumCells) begin
-      if (beat_q[out_cell] == '0 && seen_q[out_cell]) begin
-        head_follows = (head_index == '0) ||
-            (head_tag == last_tag_q[out_cell] && head_index == last_index_q[out_cell] + 1'b1);
+      if (beat_q[out_cell] == '0) begin
+        head_follows = expect_q[out_cell].exists(read_off_q[out_cell])
+            && expect_q[out_cell][read_off_q[out_cell]] == {head_tag, head_index};
       end
       last_at_end = axis_req_o.tlast == (beat_q[out_cell] == (beat_q[out_cell] == '0
           ? head_length - 1'b1 : length_q[out_cell] - 1'b1));
@@ -125,6 +140,9 @@ bind mzd_llr mzd_llr_sva #(
 ) u_llr_sva (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .tree_valid_i  (tree_valid_i),
+    .tree_vec_i    (tree_vec_i),
+    .tree_ready_o  (tree_ready_o),
     .commit_valid_i(commit_valid_i),
     .commit_cell_i (commit_cell_i),
     .commit_beats_i(commit_beats_i),

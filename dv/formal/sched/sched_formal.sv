@@ -44,7 +44,7 @@ module sched_formal
   localparam int unsigned CountW = 5;
   localparam int unsigned StreamDepth = 4;
   localparam int unsigned StreamIdxW = 2;
-  localparam int unsigned TagBits = CellW + TileNoW + CtxWordIdxW;
+  localparam int unsigned TagBits = CellW + 1 + TileNoW + CtxWordIdxW;
   localparam logic [CtxWordIdxW-1:0] LastWord = CtxWordIdxW'(CtxStreamWords - 1);
 
   // ===========================================================================
@@ -211,6 +211,7 @@ module sched_formal
   // Prep model
   // ===========================================================================
 
+  logic [NumCells-1:0]              epoch_q;
   logic [NumCells-1:0][2:0]         reserved_q;
   logic [NumCells-1:0][TileNoW-1:0] fill_tile_q;
   logic [NumCells-1:0]              tracked_word_written_q;
@@ -232,11 +233,15 @@ module sched_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      epoch_q                <= '0;
       reserved_q             <= '0;
       fill_tile_q            <= '0;
       tracked_word_written_q <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
+        if (enable_go[c]) begin
+          epoch_q[c] <= !epoch_q[c];
+        end
         if (cell_restart[c]) begin
           reserved_q[c]             <= '0;
           fill_tile_q[c]            <= '0;
@@ -365,7 +370,8 @@ module sched_formal
       assume (ctx_wr_cell_i < CellW'(NumCells));
       assume (reserved_q[ctx_wr_cell_i[0]] != '0);
       assume (ctx_wr_data_i[TagBits-1:0]
-              == {ctx_wr_cell_i, fill_tile_q[ctx_wr_cell_i[0]], ctx_wr_word_i});
+              == {ctx_wr_cell_i, epoch_q[ctx_wr_cell_i[0]], fill_tile_q[ctx_wr_cell_i[0]],
+                  ctx_wr_word_i});
     end
     if (ctx_done_valid_i) begin
       assume (ctx_done_cell_i < CellW'(NumCells));
@@ -375,7 +381,8 @@ module sched_formal
       assume (ctx_done_meta_i.hdr.count == tile_count_q[ctx_done_cell_i[0]]);
       assume (ctx_done_meta_i.hdr_beats == hdr_beats_q[ctx_done_cell_i[0]]);
       assume (ctx_done_meta_i.hdr.tag
-              == TagW'({ctx_done_cell_i, fill_tile_q[ctx_done_cell_i[0]]}));
+              == TagW'({ctx_done_cell_i, epoch_q[ctx_done_cell_i[0]],
+                        fill_tile_q[ctx_done_cell_i[0]]}));
       if (FixedConfig) begin
         assume (ctx_done_meta_i.hdr.nt_m1 == '0 && ctx_done_meta_i.vec_beats == 3'd1);
       end
@@ -443,6 +450,7 @@ module sched_formal
 
   typedef struct packed {
     logic [CellW-1:0]   cell_id;
+    logic               epoch;
     logic [TileNoW-1:0] tile;
   } stream_t;
 
@@ -475,6 +483,7 @@ module sched_formal
         if (job_fire[e]) begin
           streams_q[e][count[StreamIdxW-1:0]] <= '{
               cell_id: job[e].cell_id,
+              epoch: job[e].tag[TileNoW],
               tile: job[e].tag[TileNoW-1:0]
           };
           count = count + 1'b1;
@@ -608,7 +617,7 @@ module sched_formal
     always_comb begin
       if (live && job_fire[e]) begin
         a_job_cell : assert (job[e].cell_id < CellW'(NumCells));
-        a_job_tile : assert (job[e].tag == TagW'({job[e].cell_id,
+        a_job_tile : assert (job[e].tag == TagW'({job[e].cell_id, epoch_q[job[e].cell_id[0]],
                                                    issue_tile_q[job[e].cell_id[0]]}));
         a_job_index : assert (TileVecW'(job[e].first_index) == issue_index_q[job[e].cell_id[0]]);
         a_job_size : assert (job[e].vectors != '0 && TileVecW'(job[e].first_index)
@@ -632,7 +641,7 @@ module sched_formal
           && {stream_head[e].cell_id[0], stream_head[e].tile[1:0], ctx[e].word} == tracked_addr)
       begin
         a_word_data : assert (ctx[e].data[TagBits-1:0]
-            == {stream_head[e].cell_id, stream_head[e].tile, ctx[e].word});
+            == {stream_head[e].cell_id, stream_head[e].epoch, stream_head[e].tile, ctx[e].word});
       end
     end
   end

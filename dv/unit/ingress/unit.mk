@@ -15,7 +15,9 @@ INGRESS_RTL := rtl/pkg/mzd_pkg.sv \
                rtl/ingress/mzd_ingress_rdport.sv \
                rtl/ingress/mzd_ingress_header.sv \
                rtl/ingress/mzd_ingress.sv
-INGRESS_TB  := dv/unit/ingress/tb_mzd_ingress.sv
+INGRESS_TB  := dv/unit/ingress/tb_mzd_ingress.sv \
+               dv/formal/fifo/mzd_fifo_sva.sv \
+               dv/formal/ingress/mzd_ingress_sva.sv
 INGRESS_BIN := $(BUILD)/obj/Vtb_mzd_ingress
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \

@@ -11,7 +11,8 @@ LLR_RTL := rtl/pkg/mzd_pkg.sv \
            rtl/llr/mzd_llr_buffer.sv \
            rtl/llr/mzd_llr_drain.sv \
            rtl/llr/mzd_llr.sv
-LLR_TB  := dv/unit/llr/tb_mzd_llr.sv
+LLR_TB  := dv/unit/llr/tb_mzd_llr.sv \
+           dv/formal/llr/mzd_llr_sva.sv
 LLR_GEN := dv/unit/llr/gen_llr_vectors.py
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \

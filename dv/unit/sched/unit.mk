@@ -14,7 +14,9 @@ SCHED_RTL := rtl/pkg/mzd_pkg.sv \
              rtl/sched/mzd_sched_retire.sv \
              rtl/sched/mzd_sched_stream.sv \
              rtl/sched/mzd_sched.sv
-SCHED_TB  := dv/unit/sched/tb_mzd_sched.sv
+SCHED_TB  := dv/unit/sched/tb_mzd_sched.sv \
+             dv/formal/fifo/mzd_fifo_sva.sv \
+             dv/formal/sched/mzd_sched_sva.sv
 
 .PHONY: all run
 all: run

@@ -1,0 +1,225 @@
+.. =============================================================================
+.. verification.rst : formal proofs and their bound checkers
+.. =============================================================================
+
+==================
+Formal Proofs
+==================
+
+1. Method
+=========
+
+1.1 Harnesses
+-------------
+
+Each proved unit has a harness in ``dv/formal/<unit>/`` that instantiates the
+unit at a small size, drives every input freely within the assumptions listed
+in section 2 and checks the properties as immediate assertions. The harness
+keeps its own model of the unit's neighbours (prep, the engines, the drain,
+the sender) from the ports, and tracks one job or record chosen freely during
+the run, so a property over every job needs only a few counters. Values that
+must stay fixed for a run (ring bases and sizes, the tracked cell, the tile
+count of a cell) are held in registers without reset, which the solver starts
+at any value.
+
+Yosys reads the sources with ``read_slang``. The RTL assertions are not read
+by the proofs, because sby accepts only immediate assertions or a clocked
+assertion of one expression.
+
+The context RAM and the input SRAM are replaced in the proofs by
+``dv/formal/common/mzd_ram_sp.sv``. It keeps the data of one address, chosen
+freely at reset, and returns an unconstrained word for every other address.
+A property that checks data only at that address therefore holds for every
+address. The LLR proof drives ``mzd_llr_drain`` directly and models the output
+buffer in the harness.
+
+1.2 Bound checkers
+------------------
+
+Every proved property is also written as a concurrent assertion in a checker
+module that is bound into the unit and compiled into its unit testbench
+(``dv/unit/<unit>/unit.mk``). The checkers keep full reference queues in place
+of the tracked job, so they check every job of every cell at the default build
+for the whole of each unit test. The FIFO checker is bound into every
+``mzd_fifo`` of the sched and ingress unit tests. The checkers are listed
+below.
+
+===========================================  ====================================
+Checker                                      Bound into
+===========================================  ====================================
+``dv/formal/fifo/mzd_fifo_sva.sv``           ``mzd_fifo`` (sched, ingress tests)
+``dv/formal/sched/mzd_sched_sva.sv``         ``mzd_sched``
+``dv/formal/ingress/mzd_ingress_sva.sv``     ``mzd_ingress``
+``dv/formal/llr/mzd_llr_sva.sv``             ``mzd_llr``
+===========================================  ====================================
+
+2. Assumptions
+==============
+
+The assumptions are those that the interface and scheduling documents place
+on the neighbours of each unit. They are listed below.
+
+=======  ======================================================================
+Unit     Assumption
+=======  ======================================================================
+all      reset is asserted in the first cycle only
+fifo     none
+sched    ``ctl_enable_i`` only for a DISABLED cell, and (task ``bmc_e1``) not
+         within 8 cycles after ``cell_clear_o``
+sched    prep takes only a free slot, writes and finishes only a reserved one,
+         and writes the tracked word before it finishes the tile
+sched    an engine ends reads in request order, and ends a job only after its
+         read, its job handshake and its context stream
+sched    the drain frees only committed output beats, ring sizes and weights
+         stay fixed, the vector count clears with ``cell_init_o`` and
+         ``cell_clear_o``
+ingress  cell states follow section 2.1 of the scheduling document, rings are
+         6 to 12 beats, disjoint and fixed, a release frees stored beats of
+         an enabled cell only, header and engine reads are idle
+llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
+         when it fits, a flush only on an idle cell and never with a commit
+         of that cell
+=======  ======================================================================
+
+3. Properties
+=============
+
+3.1 Table
+---------
+
+The table lists each property, the size at which it is proved, the method and
+the depth. A bounded check (bmc) covers every run of the stated number of
+cycles from reset. The unbounded FIFO proofs use property-directed reachability
+(abc pdr).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 10 22 16 14
+
+   * - Property
+     - Unit
+     - Size
+     - Method
+     - Depth (cycles)
+   * - No overflow, no underflow, order kept through flush
+     - mzd_fifo
+     - depth 3 and 4, 8-bit data
+     - abc pdr
+     - unbounded
+   * - Each job carries the tag of its own cell's current tile, starts at the
+       vector after the previous job of its cell and stays inside the tile
+     - mzd_sched
+     - 2 cells, 1 engine
+     - bmc (abc bmc3)
+     - 17
+   * - Per cell, release and commit of the tracked job in issue order, after
+       its read and its records, with its own beat counts, and no release or
+       commit without an issued job
+     - mzd_sched
+     - 2 cells, 1 engine
+     - bmc (abc bmc3)
+     - 17
+   * - A flush completes only when every issued job of the cell is committed
+     - mzd_sched
+     - 2 cells, 1 engine
+     - bmc (abc bmc3)
+     - 17
+   * - Context words reach the engine in word order, with the data written for
+       the cell and tile of the engine's own job, and the slot of a tile with
+       unissued jobs is never written
+     - mzd_sched
+     - 2 cells, 1 engine
+     - bmc (abc bmc3)
+     - 17
+   * - Credit count at most the ring size, in the ingress and as the sender
+       counts it from the init message
+     - mzd_ingress
+     - 2 cells, 1 engine, NR_MAX 4
+     - bmc (smtbmc)
+     - 10
+   * - A beat is stored only against a credit and written inside its ring
+     - mzd_ingress
+     - 2 cells, 1 engine, NR_MAX 4
+     - bmc (smtbmc)
+     - 10
+   * - A cycle with no beat, release, credit or init for a cell leaves that
+       cell's counters, parser, pointers and events unchanged
+     - mzd_ingress
+     - 2 cells, 1 engine, NR_MAX 4
+     - bmc (smtbmc)
+     - 10
+   * - Per cell, records leave in commit order, whole, TLAST on the last beat,
+       none repeated or skipped, a flush never inside a record, the freed
+       beats match the record sent
+     - mzd_llr (drain)
+     - 2 cells
+     - bmc (smtbmc)
+     - 9
+
+The depths were chosen as the deepest that finish in about two minutes each.
+At 17 cycles the scheduler proof reaches a second job of one tile and the
+release of a tracked job (section 3.2), but the first context word reaches an
+engine only at step 18 and no job is committed, because a context stream is 25
+words long. The commit and context-data properties of the scheduler are
+therefore exercised in full only by the bound checker in ``unit:sched``. The
+progress property (a backlogged eligible cell receives a job within a bound)
+is not proved, because the scheduler proof does not reach the length of one
+DWRR turn of another cell. Unbounded proofs with abc pdr were run on the
+scheduler, ingress and drain harnesses and had not closed after 10 to 20
+minutes each, so they are not part of the target.
+
+3.2 Covers
+----------
+
+Each bounded task has a cover task that shows its scenario is reachable. An
+unreached cover fails ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 70 18
+
+   * - Unit
+     - Scenario
+     - Depth (cycles)
+   * - sched
+     - the tracked job released (step 14), a second job of one tile (step 16),
+       four context words streamed (step 18)
+     - 20
+   * - ingress
+     - the smallest ring full, a store for one cell next to an overrun of the
+       other, a store on the last credit
+     - 16
+   * - llr
+     - three 3-beat records of one cell, a record after a flush, records of
+       both cells in turn
+     - 12
+
+4. Results
+==========
+
+RESULTS_PLACEHOLDER
+
+5. Internal Signals
+===================
+
+The harnesses read the following internal signals. They are the only names
+that a change of the RTL inside a unit can break.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Signal
+     - Read by
+   * - ``u_dut.u_stream.u_ctx_ram.g_macro[0].u_ram.tracked_addr_q`` (the RAM model)
+     - sched harness
+   * - ``store_o``, ``used_q``, ``credit_q``, ``write_ptr_q``, ``release_ptr_q``,
+       ``state_q``, ``remain_q`` and ``vec_left_q`` of ``u_dut.g_cell[c].u_cell``
+     - ingress harness
+   * - ``wr_valid_i`` and ``wr_addr_i`` of ``u_dut.u_banks``
+     - ingress harness
+   * - ``push``, ``pop`` and ``count_q`` of ``mzd_fifo``
+     - FIFO checker
+   * - ``beat_hit``, ``store``, ``hdr_take``, ``used``, ``wr_valid_q`` and
+       ``wr_addr_q`` of ``mzd_ingress``
+     - ingress checker
