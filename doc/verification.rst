@@ -197,7 +197,43 @@ unreached cover fails ``make formal``.
 4. Results
 ==========
 
-RESULTS_PLACEHOLDER
+``make formal`` runs every task through ``dv/formal/run_formal.sh``, in
+parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
+the task is listed in ``dv/known_failures.txt``. A cover task passes only when
+every cover is reached. The table gives the results of ``make formal`` with
+``MZD_JOBS=2``, which took 183 s in total.
+
+==========================  ==========  ========
+Task                        Result      Time (s)
+==========================  ==========  ========
+``fifo/prove_d3``           PASS        4
+``fifo/prove_d4``           PASS        5
+``ingress/bmc``             PASS        4
+``ingress/cover``           PASS        4
+``llr/bmc``                 PASS        78
+``llr/cover``               PASS        80
+``sched/bmc_e1``            PASS        49
+``sched/bmc_reenable``      FAIL        known
+``sched/cover_e1``          PASS        79
+==========================  ==========  ========
+
+``sched/bmc_reenable`` is the scheduler proof without the 8-cycle gap between
+``cell_clear_o`` and ``ctl_enable_i``. It fails ``a_job_tile`` at step 11 with
+the following case.
+
+* Stimulus: cell 1 is ACTIVE with a ready tile and a DWRR turn of cell 1
+  starts. The cell is flushed in the cycle of the turn start, the flush
+  completes in the next cycle (JobLoad), and ``ctl_enable_i`` enables the
+  cell again in the cycle after (JobSize, the cycle of ``cell_clear_o``).
+* Expected: no job of the flushed epoch is issued, and the first job after
+  the enable waits for a tile of the new epoch.
+* Seen: JobCheck and JobSelect find the cell ACTIVE and issue the job loaded
+  before the flush, with the tag, slot and vector offset of the old tile.
+
+The turn checks only that the cell is ACTIVE at check and select, so a reset
+of the cell between load and select goes unseen. Software can reach the case
+by writing ``CTRL.ENABLE`` repeatedly during a flush, which the register rules
+allow.
 
 5. Internal Signals
 ===================
