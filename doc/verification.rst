@@ -136,25 +136,25 @@ cycles from reset. The unbounded FIFO proofs use property-directed reachability
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
      - bmc (smtbmc)
-     - 10
+     - 14
    * - A beat is stored only against a credit and written inside its ring
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
      - bmc (smtbmc)
-     - 10
+     - 14
    * - A cycle with no beat, release, credit or init for a cell leaves that
        cell's counters, parser, pointers and events unchanged
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
      - bmc (smtbmc)
-     - 10
+     - 14
    * - Per cell, records leave in commit order, whole, TLAST on the last beat,
        none repeated or skipped, a flush never inside a record, the freed
        beats match the record sent
      - mzd_llr (drain)
      - 2 cells
      - bmc (smtbmc)
-     - 9
+     - 10
 
 The depths were chosen as the deepest that finish in about two minutes each.
 At 17 cycles the scheduler proof reaches a second job of one tile and the
@@ -201,20 +201,21 @@ unreached cover fails ``make formal``.
 parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
 the task is listed in ``dv/known_failures.txt``. A cover task passes only when
 every cover is reached. The table gives the results of ``make formal`` with
-``MZD_JOBS=2``, which took 183 s in total.
+``MZD_JOBS=2``, which took 106 s in total on a machine shared with other
+jobs.
 
 ==========================  ==========  ========
 Task                        Result      Time (s)
 ==========================  ==========  ========
-``fifo/prove_d3``           PASS        4
-``fifo/prove_d4``           PASS        5
-``ingress/bmc``             PASS        4
-``ingress/cover``           PASS        4
-``llr/bmc``                 PASS        78
-``llr/cover``               PASS        80
-``sched/bmc_e1``            PASS        49
+``fifo/prove_d3``           PASS        2
+``fifo/prove_d4``           PASS        3
+``ingress/bmc``             PASS        61
+``ingress/cover``           PASS        2
+``llr/bmc``                 PASS        75
+``llr/cover``               PASS        11
+``sched/bmc_e1``            PASS        12
 ``sched/bmc_reenable``      FAIL        known
-``sched/cover_e1``          PASS        79
+``sched/cover_e1``          PASS        20
 ==========================  ==========  ========
 
 ``sched/bmc_reenable`` is the scheduler proof without the 8-cycle gap between

@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 14
 cover: mode cover
 cover: depth 16
 

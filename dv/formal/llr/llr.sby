@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 9
+bmc: depth 10
 cover: mode cover
 cover: depth 12
 

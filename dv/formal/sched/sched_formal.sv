@@ -6,8 +6,7 @@ module sched_formal
   import mzd_pkg::*;
 #(
     parameter int unsigned NumEngines  = 1,
-    parameter int unsigned EnableGap   = 0,
-    parameter bit          FixedConfig = 1'b0
+    parameter int unsigned EnableGap   = 0
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -345,15 +344,6 @@ module sched_formal
       assume (tile_count_q[c] >= TileVecW'(1) && tile_count_q[c] <= TileVecW'(TileVecMax));
       assume (hdr_beats_q[c] >= 4'd2 && hdr_beats_q[c] <= 4'(HdrBeatsMax));
 
-      // one modulation and a large output ring keep the sizing arithmetic fixed
-      if (FixedConfig) begin
-        assume (cell_cfg_i[c].bits_axis_m1 == '0);
-        assume (cell_cfg_i[c].weight == 3'd1);
-        assume (out_size_q[c] == RingSizeW'(OutDepth));
-        assume (tile_count_q[c] <= TileVecW'(8));
-        assume (!in_stalled_i[c]);
-      end
-
       // the registers enable a DISABLED cell only
       if (ctl_enable_i[c]) begin
         assume (cell_state[c] == CellDisabled);
@@ -383,9 +373,6 @@ module sched_formal
       assume (ctx_done_meta_i.hdr.tag
               == TagW'({ctx_done_cell_i, epoch_q[ctx_done_cell_i[0]],
                         fill_tile_q[ctx_done_cell_i[0]]}));
-      if (FixedConfig) begin
-        assume (ctx_done_meta_i.hdr.nt_m1 == '0 && ctx_done_meta_i.vec_beats == 3'd1);
-      end
       assume (ctx_done_meta_i.vec_beats >= 3'd1
               && ctx_done_meta_i.vec_beats <= 3'(VecBeatsMax + PriorBeatsMax));
     end
