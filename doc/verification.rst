@@ -236,6 +236,29 @@ of the cell between load and select goes unseen. Software can reach the case
 by writing ``CTRL.ENABLE`` repeatedly during a flush, which the register rules
 allow.
 
+4.1 Fault checks
+----------------
+
+Each proof was run once against a copy of the RTL with one deliberate fault,
+to show that it can fail. The table lists the faults and what found them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Found by
+   * - release beats of ``mzd_sched_retire`` one too many
+     - ``sched/bmc_e1`` (``a_release_beats``, step 14) and ``unit:sched``
+       (``a_release_in_order``)
+   * - drain TLAST one beat early inside a record
+     - ``llr/bmc`` (``a_out_last``, step 6)
+   * - ingress stores a beat without a credit
+     - ``ingress/bmc`` (``a_store_has_credit``, step 3)
+   * - FIFO read pointer without wrap at depth 3
+     - ``fifo/prove_d3`` (abc pdr found the failure at frame 8, then sby
+       stopped with ERROR while it converted the trace)
+
 5. Internal Signals
 ===================
 
