@@ -1,5 +1,5 @@
 // =============================================================================
-// mzd_tree_sort.sv : two-cycle rank sort of one child batch
+// mzd_tree_sort.sv : two-cycle merge sort of one child batch
 // =============================================================================
 
 module mzd_tree_sort
@@ -17,75 +17,79 @@ module mzd_tree_sort
     output mzd_tree_elem_t  out_elem_o [Lanes]
 );
 
-  localparam int unsigned KeyW = 1 + CostW;
-  localparam int unsigned RankW = LaneW;
+  localparam int unsigned KeyW = 1 + CostW + ChildW;
+  localparam int unsigned Layers = LaneW * (LaneW + 1) / 2;
+  localparam int unsigned FirstLayers = Layers / 2;
+
+  // The child index breaks ties, because it rises with the lane inside a batch.
+  // Keys are then unique among valid children, so the network order equals the
+  // stable order of cost over lanes.
+  function automatic logic [KeyW-1:0] sort_key(input mzd_tree_elem_t elem);
+    return {!elem.valid, elem.cost, elem.child};
+  endfunction
 
   // ===========================================================================
-  // Pairwise order
+  // Odd-even merge sort network
   // ===========================================================================
 
-  // ahead[a][c], a < c: lane a goes before lane c; equal keys keep lane order
-  logic            [ KeyW-1:0] key     [Lanes];
-  logic            [Lanes-1:0] ahead   [Lanes];
-  logic            [Lanes-1:0] ahead_q [Lanes];
-  mzd_tree_elem_t              elem_q  [Lanes];
-  mzd_tree_batch_t             batch_q;
-  logic                        valid_q;
+  mzd_tree_elem_t  early       [Lanes];
+  mzd_tree_elem_t  late        [Lanes];
+  mzd_tree_elem_t  early_q     [Lanes];
+  mzd_tree_elem_t  sorted_q    [Lanes];
+  mzd_tree_batch_t batch_q;
+  mzd_tree_batch_t out_batch_q;
+  logic            valid_q;
+  logic            out_valid_q;
 
+  // merge size 2^(s+1), compare distance 2^t, the first layers before the register
   always_comb begin
-    for (int c = 0; c < Lanes; c++) begin
-      key[c] = {!in_elem_i[c].valid, in_elem_i[c].valid ? in_elem_i[c].cost : '0};
-    end
-    for (int a = 0; a < Lanes; a++) begin
-      ahead[a] = '0;
-      for (int c = a + 1; c < Lanes; c++) begin
-        ahead[a][c] = (key[a] <= key[c]);
+    int unsigned    layer;
+    int unsigned    size;
+    int unsigned    distance;
+    int unsigned    low;
+    int unsigned    high;
+    mzd_tree_elem_t swap;
+    layer    = 0;
+    size     = 0;
+    distance = 0;
+    low      = 0;
+    high     = 0;
+    swap     = '0;
+    early    = in_elem_i;
+    late     = early_q;
+    for (int s = 0; s < LaneW; s++) begin
+      for (int t = s; t >= 0; t--) begin
+        layer    = s * (s + 1) / 2 + (s - t);
+        size     = 2 << s;
+        distance = 1 << t;
+        for (int j = distance % (size / 2); j + distance < Lanes; j += 2 * distance) begin
+          for (int i = 0; i < distance && i + j + distance < Lanes; i++) begin
+            low  = i + j;
+            high = i + j + distance;
+            if (low / size == high / size) begin
+              if (layer < FirstLayers) begin
+                if (sort_key(early[low]) > sort_key(early[high])) begin
+                  swap        = early[low];
+                  early[low]  = early[high];
+                  early[high] = swap;
+                end
+              end else if (sort_key(late[low]) > sort_key(late[high])) begin
+                swap       = late[low];
+                late[low]  = late[high];
+                late[high] = swap;
+              end
+            end
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      ahead_q <= ahead;
-      elem_q  <= in_elem_i;
-      batch_q <= in_batch_i;
-    end
-  end
-
-  // ===========================================================================
-  // Rank and scatter
-  // ===========================================================================
-
-  logic            [RankW-1:0] rank        [Lanes];
-  mzd_tree_elem_t              sorted      [Lanes];
-  mzd_tree_elem_t              sorted_q    [Lanes];
-  mzd_tree_batch_t             out_batch_q;
-  logic                        out_valid_q;
-
-  always_comb begin
-    for (int c = 0; c < Lanes; c++) begin
-      rank[c] = '0;
-      for (int a = 0; a < Lanes; a++) begin
-        if (a < c) begin
-          rank[c] = rank[c] + RankW'(ahead_q[a][c]);
-        end else if (a > c) begin
-          rank[c] = rank[c] + RankW'(!ahead_q[c][a]);
-        end
-      end
-    end
-    for (int i = 0; i < Lanes; i++) begin
-      sorted[i] = '0;
-      for (int c = 0; c < Lanes; c++) begin
-        if (rank[c] == RankW'(i)) begin
-          sorted[i] = sorted[i] | elem_q[c];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      sorted_q    <= sorted;
+      early_q     <= early;
+      batch_q     <= in_batch_i;
+      sorted_q    <= late;
       out_batch_q <= batch_q;
     end
   end
