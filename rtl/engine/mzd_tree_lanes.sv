@@ -52,7 +52,7 @@ module mzd_tree_lanes
         for (int p = 0; p < Terms; p++) begin
           term = '0;
           for (int k = 0; k < LevelW; k++) begin
-            if (in_level_i[u][p][k]) term = term + (TermW'(weight_i[p]) <<< k);
+            term = term + ((TermW'(weight_i[p]) <<< k) & {TermW{in_level_i[u][p][k]}});
           end
           b2_term_q[u][p] <= term;
         end
@@ -167,10 +167,15 @@ module mzd_tree_lanes
   logic            [  Lanes-1:0] b6_big_q;
   logic            [SquareW-1:0] square     [Lanes];
 
-  // the 16 squarers of the level
+  // The 16 squarers are written as rows of m_i * m_j with i <= j, because a
+  // plain multiply builds both halves of the symmetric partial product array.
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      square[l] = SquareW'(b5_mag_q[l]) * SquareW'(b5_mag_q[l]);
+      square[l] = '0;
+      for (int i = 0; i < MagW; i++) begin
+        square[l] = square[l] + (((SquareW'(b5_mag_q[l] >> (i + 1)) << (2 * i + 2))
+                                  | (SquareW'(1) << (2 * i))) & {SquareW{b5_mag_q[l][i]}});
+      end
     end
   end
 

@@ -29,8 +29,19 @@ module mzd_tree_stage
   localparam int unsigned SumW = KW + BitsAxisMax + 1;
   localparam int unsigned AxisBits = BitsAxisMax;
   localparam int unsigned PriorIdxW = $clog2(BitsMax);
+  localparam bit HasRest = (Level + 1 < DimMax);  // rows of later levels to carry
+  localparam int unsigned RestFirst = HasRest ? mzd_tri(Level + 1, 0) : 0;
+  localparam int unsigned RestCoefs = HasRest ? TriCount - RestFirst : 1;
+  localparam int unsigned RestRows = HasRest ? DimMax - 1 - Level : 1;
 
-  typedef mzd_tree_path_t [KMax-1:0] hold_t;
+  // a parent path holds the levels above this one only
+  typedef logic [Terms-1:0][LevelW-1:0] prefix_t;
+  typedef prefix_t [KMax-1:0] hold_t;
+
+  typedef struct packed {
+    logic [RestCoefs-1:0][CoefW-1:0]  coef;
+    logic [RestRows-1:0][OffsetW-1:0] offset;
+  } rest_t;
 
   logic                           advance;
 
@@ -84,31 +95,31 @@ module mzd_tree_stage
   // Parent list
   // ===========================================================================
 
-  logic                                    list_valid_q;
-  logic           [      KW-1:0]           list_count_q;
-  logic           [   CostW-1:0]           list_cost_q   [   KMax];
-  mzd_tree_path_t                          list_path_q   [   KMax];
-  logic signed    [   CoefW-1:0]           list_coef_q   [Level+1];
-  logic signed    [ OffsetW-1:0]           list_offset_q;
-  logic           [AxisBits-1:0][LlrW-1:0] list_axis_q;
-  logic           [BitsEffW-1:0]           list_bits_q;
-  logic           [      KW-1:0]           list_k_q;
+  logic                                 list_valid_q;
+  logic        [      KW-1:0]           list_count_q;
+  logic        [   CostW-1:0]           list_cost_q   [   KMax];
+  prefix_t                              list_prefix_q [   KMax];
+  logic signed [   CoefW-1:0]           list_coef_q   [Level+1];
+  logic signed [ OffsetW-1:0]           list_offset_q;
+  logic        [AxisBits-1:0][LlrW-1:0] list_axis_q;
+  logic        [BitsEffW-1:0]           list_bits_q;
+  logic        [      KW-1:0]           list_k_q;
 
-  logic                                    load;
-  logic                                    list_free;
-  logic                                    pass_in_ready;
-  logic                                    coef_in_ready;
-  logic                                    hold_in_ready;
+  logic                                 load;
+  logic                                 list_free;
+  logic                                 pass_in_ready;
+  logic                                 hold_in_ready;
+  logic                                 rest_in_ready;
 
-  assign in_ready_o = list_free && pass_in_ready && coef_in_ready;
+  assign in_ready_o = list_free && pass_in_ready && rest_in_ready;
   assign load       = in_valid_i && in_ready_o;
 
   always_ff @(posedge clk_i) begin
     if (load) begin
       list_count_q <= in_tok_i.list.count;
       for (int r = 0; r < KMax; r++) begin
-        list_cost_q[r] <= in_tok_i.list.cost[r];
-        list_path_q[r] <= in_tok_i.list.path[r];
+        list_cost_q[r]   <= in_tok_i.list.cost[r];
+        list_prefix_q[r] <= HasTerms ? in_tok_i.list.path[r][Terms-1:0] : '0;
       end
       for (int p = 0; p <= Level; p++) begin
         list_coef_q[p] <= in_active ? $signed(in_tok_i.coef.coef[mzd_tri(Level, p)]) : '0;
@@ -176,46 +187,70 @@ module mzd_tree_stage
   // Per-vector lane constants
   // ===========================================================================
 
-  logic signed [   WeightW-1:0] weight_q[Terms];
-  logic signed [      ResW-1:0] own     [Lanes];
-  logic signed [      ResW-1:0] own_q   [Lanes];
-  logic        [PriorCostW-1:0] prior   [Lanes];
-  logic        [PriorCostW-1:0] prior_q [Lanes];
+  logic signed [   WeightW-1:0] weight_q [ Terms];
+  logic signed [      ResW-1:0] multiple [PamMax];
+  logic signed [      ResW-1:0] own_level[PamMax];
+  logic signed [      ResW-1:0] own      [ Lanes];
+  logic signed [      ResW-1:0] own_q    [ Lanes];
+  logic        [PriorCostW-1:0] prior    [ Lanes];
+  logic        [PriorCostW-1:0] prior_q  [ Lanes];
 
-  // own term 2 l'_qq * i + C and prior cost of the lane's level i
+  // own term 2 l'_qq * i + C of every level index i
+  always_comb begin
+    logic signed [ResW-1:0] diag;
+    diag         = ResW'(list_coef_q[Level]) <<< 1;
+    multiple[0]  = '0;
+    multiple[1]  = diag;
+    multiple[2]  = diag <<< 1;
+    multiple[3]  = diag + (diag <<< 1);
+    multiple[4]  = diag <<< 2;
+    multiple[5]  = diag + (diag <<< 2);
+    multiple[6]  = multiple[3] <<< 1;
+    multiple[7]  = (diag <<< 3) - diag;
+    multiple[8]  = diag <<< 3;
+    multiple[9]  = diag + (diag <<< 3);
+    multiple[10] = multiple[5] <<< 1;
+    multiple[11] = multiple[3] + (diag <<< 3);
+    multiple[12] = multiple[3] <<< 2;
+    multiple[13] = multiple[5] + (diag <<< 3);
+    multiple[14] = multiple[7] <<< 1;
+    multiple[15] = (diag <<< 4) - diag;
+    for (int i = 0; i < PamMax; i++) begin
+      own_level[i] = ResW'(list_offset_q) + multiple[i];
+    end
+  end
+
+  // own term and prior cost of the lane's level
   always_comb begin
     logic        [LevelW-1:0] level;
     logic        [LevelW-1:0] label;
     logic        [LevelW-1:0] mirror;
-    logic signed [  ResW-1:0] diag;
     logic                     bit_one;
+    logic                     disagree;
     logic signed [  LlrW-1:0] llr;
     logic        [    LlrW:0] magnitude;
     level     = '0;
+    disagree  = 1'b0;
     label     = '0;
     mirror    = '0;
     bit_one   = 1'b0;
     llr       = '0;
     magnitude = '0;
-    diag      = ResW'(list_coef_q[Level]) <<< 1;
     for (int l = 0; l < Lanes; l++) begin
       level  = LevelW'(l) & LevelW'((1 << list_bits_q) - 1);
-      own[l] = ResW'(list_offset_q);
-      for (int k = 0; k < LevelW; k++) begin
-        if (level[k]) own[l] = own[l] + (diag <<< k);
+      own[l] = own_level[0];
+      for (int b = 1; b <= BitsAxisMax; b++) begin
+        if (list_bits_q >= BitsEffW'(b)) own[l] = own_level[l%(1<<b)];
       end
       mirror   = ~level & LevelW'((1 << list_bits_q) - 1);
       label    = mirror ^ (mirror >> 1);
       prior[l] = '0;
       for (int j = 0; j < AxisBits; j++) begin
-        if (BitsEffW'(j) < list_bits_q) begin
-          bit_one   = label[2'(list_bits_q-BitsEffW'(j)-1'b1)];
-          llr       = $signed(list_axis_q[j]);
-          magnitude = (LlrW + 1)'((llr < 0) ? -int'(llr) : int'(llr));
-          if ((llr > 0 && bit_one) || (llr < 0 && !bit_one)) begin
-            prior[l] = prior[l] + (PriorCostW'(magnitude) << PriorShift);
-          end
-        end
+        bit_one   = label[2'(list_bits_q-BitsEffW'(j)-1'b1)];
+        llr       = $signed(list_axis_q[j]);
+        magnitude = (LlrW + 1)'((llr < 0) ? -int'(llr) : int'(llr));
+        disagree  = (BitsEffW'(j) < list_bits_q) && ((llr > 0 && bit_one) || (llr < 0 && !bit_one));
+        prior[l]  = prior[l] + ((PriorCostW'(magnitude) << PriorShift) & {PriorCostW{disagree}});
       end
     end
   end
@@ -253,10 +288,8 @@ module mzd_tree_stage
         rank = ptr_q + PtrW'(u);
         b1_slot_q[u] <= (PtrW'(u) < group) && (rank < PtrW'(list_count_q));
         if (rank < PtrW'(KMax)) begin
-          b1_cost_q[u] <= list_cost_q[rank[IdxW-1:0]];
-          for (int p = 0; p < Terms; p++) begin
-            b1_level_q[u][p] <= list_path_q[rank[IdxW-1:0]][p];
-          end
+          b1_cost_q[u]  <= list_cost_q[rank[IdxW-1:0]];
+          b1_level_q[u] <= list_prefix_q[rank[IdxW-1:0]];
         end else begin
           b1_cost_q[u]  <= '0;
           b1_level_q[u] <= '0;
@@ -371,38 +404,46 @@ module mzd_tree_stage
   // Resident vectors
   // ===========================================================================
 
-  hold_t          hold_in;
   hold_t          hold_head;
   mzd_tree_pass_t pass_head;
-  mzd_tree_coef_t coef_head;
+  mzd_tree_coef_t rest_out;
   logic           hold_out_valid;
   logic           pass_out_valid;
-  logic           coef_out_valid;
+  logic           rest_out_valid;
 
-  always_comb begin
-    for (int r = 0; r < KMax; r++) begin
-      hold_in[r] = list_path_q[r];
+  if (HasTerms) begin : g_hold
+    hold_t hold_in;
+
+    always_comb begin
+      for (int r = 0; r < KMax; r++) begin
+        hold_in[r] = list_prefix_q[r];
+      end
     end
-  end
 
-  mzd_fifo #(
-      .data_t(hold_t),
-      .Depth (SlotDepth)
-  ) u_hold_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fire && first),
-      .in_data_i  (hold_in),
-      .in_ready_o (hold_in_ready),
-      .out_valid_o(hold_out_valid),
-      .out_data_o (hold_head),
-      .out_ready_i(handoff),
-      // verilator lint_off PINCONNECTEMPTY
-      // occupancy is read from in_ready_o only
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+    mzd_fifo #(
+        .data_t(hold_t),
+        .Depth (SlotDepth)
+    ) u_hold_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (fire && first),
+        .in_data_i  (hold_in),
+        .in_ready_o (hold_in_ready),
+        .out_valid_o(hold_out_valid),
+        .out_data_o (hold_head),
+        .out_ready_i(handoff),
+        // verilator lint_off PINCONNECTEMPTY
+        // occupancy is read from in_ready_o only
+        .count_o    ()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+  end else begin : g_no_hold
+    // every parent of the first level is the root
+    assign hold_in_ready  = 1'b1;
+    assign hold_out_valid = 1'b1;
+    assign hold_head      = '0;
+  end
 
   mzd_fifo #(
       .data_t(mzd_tree_pass_t),
@@ -423,24 +464,43 @@ module mzd_tree_stage
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  mzd_fifo #(
-      .data_t(mzd_tree_coef_t),
-      .Depth (SlotDepth)
-  ) u_coef_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (load),
-      .in_data_i  (in_tok_i.coef),
-      .in_ready_o (coef_in_ready),
-      .out_valid_o(coef_out_valid),
-      .out_data_o (coef_head),
-      .out_ready_i(handoff),
-      // verilator lint_off PINCONNECTEMPTY
-      // occupancy is read from in_ready_o only
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+  // coefficient rows of the later levels only
+  if (HasRest) begin : g_rest
+    rest_t rest_in;
+    rest_t rest_head;
+
+    assign rest_in.coef   = in_tok_i.coef.coef[TriCount-1:RestFirst];
+    assign rest_in.offset = in_tok_i.coef.offset[DimMax-1:Level+1];
+
+    mzd_fifo #(
+        .data_t(rest_t),
+        .Depth (SlotDepth)
+    ) u_rest_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (load),
+        .in_data_i  (rest_in),
+        .in_ready_o (rest_in_ready),
+        .out_valid_o(rest_out_valid),
+        .out_data_o (rest_head),
+        .out_ready_i(handoff),
+        // verilator lint_off PINCONNECTEMPTY
+        // occupancy is read from in_ready_o only
+        .count_o    ()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    always_comb begin
+      rest_out                            = '0;
+      rest_out.coef[TriCount-1:RestFirst] = rest_head.coef;
+      rest_out.offset[DimMax-1:Level+1]   = rest_head.offset;
+    end
+  end else begin : g_no_rest
+    assign rest_in_ready  = 1'b1;
+    assign rest_out_valid = 1'b1;
+    assign rest_out       = '0;
+  end
 
   // ===========================================================================
   // Outgoing token
@@ -454,15 +514,15 @@ module mzd_tree_stage
     level                = '0;
     out_tok_o            = '0;
     out_tok_o.pass       = pass_head;
-    out_tok_o.coef       = coef_head;
     out_tok_o.list.count = out_count_q;
+    out_tok_o.coef       = rest_out;
     for (int i = 0; i < KMax; i++) begin
       if (KW'(i) < out_count_q) begin
         parent                 = out_elem_q[i].child >> out_bits_q;
         level                  = LevelW'(out_elem_q[i].child & ChildW'((1 << out_bits_q) - 1));
         out_tok_o.list.cost[i] = out_elem_q[i].cost;
-        if (parent < ChildW'(KMax)) begin
-          out_tok_o.list.path[i] = hold_head[parent];
+        if (HasTerms && parent < ChildW'(KMax)) begin
+          out_tok_o.list.path[i][Terms-1:0] = hold_head[parent];
         end
         out_tok_o.list.path[i][Level] = level;
       end
@@ -477,7 +537,7 @@ module mzd_tree_stage
 `ifndef SYNTHESIS
   a_resident :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q |-> hold_out_valid && pass_out_valid && coef_out_valid);
+      out_valid_q |-> hold_out_valid && pass_out_valid && rest_out_valid);
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
