@@ -187,18 +187,34 @@ module mzd_tree_stage
   // Per-vector lane constants
   // ===========================================================================
 
-  logic signed [   WeightW-1:0] weight_q [ Terms];
-  logic signed [      ResW-1:0] multiple [PamMax];
-  logic signed [      ResW-1:0] own_level[PamMax];
-  logic signed [      ResW-1:0] own      [ Lanes];
-  logic signed [      ResW-1:0] own_q    [ Lanes];
-  logic        [PriorCostW-1:0] prior    [ Lanes];
-  logic        [PriorCostW-1:0] prior_q  [ Lanes];
+  logic signed [   WeightW-1:0] weight_q    [ Terms];
+  logic signed [     CoefW-1:0] diag_coef_q;
+  logic signed [   OffsetW-1:0] offset_q;
+  logic        [  BitsEffW-1:0] bits_q;
+  logic signed [      ResW-1:0] multiple    [PamMax];
+  logic signed [      ResW-1:0] own_level   [PamMax];
+  logic signed [      ResW-1:0] own         [ Lanes];
+  logic        [PriorCostW-1:0] prior       [ Lanes];
+  logic        [PriorCostW-1:0] prior_q     [ Lanes];
 
-  // own term 2 l'_qq * i + C of every level index i
+  // The own terms are expanded from registered inputs. The lanes copy them two
+  // cycles after the first issue, before the next start can change them.
+  always_ff @(posedge clk_i) begin
+    if (fire && first) begin
+      for (int p = 0; p < Terms; p++) begin
+        weight_q[p] <= HasTerms ? WeightW'(list_coef_q[p]) <<< 1 : '0;
+      end
+      diag_coef_q <= list_coef_q[Level];
+      offset_q    <= list_offset_q;
+      bits_q      <= list_bits_q;
+      prior_q     <= prior;
+    end
+  end
+
+  // own term 2 l'_qq * i + C of each lane's level index i
   always_comb begin
     logic signed [ResW-1:0] diag;
-    diag         = ResW'(list_coef_q[Level]) <<< 1;
+    diag         = ResW'(diag_coef_q) <<< 1;
     multiple[0]  = '0;
     multiple[1]  = diag;
     multiple[2]  = diag <<< 1;
@@ -216,11 +232,17 @@ module mzd_tree_stage
     multiple[14] = multiple[7] <<< 1;
     multiple[15] = (diag <<< 4) - diag;
     for (int i = 0; i < PamMax; i++) begin
-      own_level[i] = ResW'(list_offset_q) + multiple[i];
+      own_level[i] = ResW'(offset_q) + multiple[i];
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      own[l] = own_level[0];
+      for (int b = 1; b <= BitsAxisMax; b++) begin
+        if (bits_q >= BitsEffW'(b)) own[l] = own_level[l%(1<<b)];
+      end
     end
   end
 
-  // own term and prior cost of the lane's level
+  // prior cost of each lane's level
   always_comb begin
     logic        [LevelW-1:0] level;
     logic        [LevelW-1:0] label;
@@ -238,10 +260,6 @@ module mzd_tree_stage
     magnitude = '0;
     for (int l = 0; l < Lanes; l++) begin
       level  = LevelW'(l) & LevelW'((1 << list_bits_q) - 1);
-      own[l] = own_level[0];
-      for (int b = 1; b <= BitsAxisMax; b++) begin
-        if (list_bits_q >= BitsEffW'(b)) own[l] = own_level[l%(1<<b)];
-      end
       mirror   = ~level & LevelW'((1 << list_bits_q) - 1);
       label    = mirror ^ (mirror >> 1);
       prior[l] = '0;
@@ -252,16 +270,6 @@ module mzd_tree_stage
         disagree  = (BitsEffW'(j) < list_bits_q) && ((llr > 0 && bit_one) || (llr < 0 && !bit_one));
         prior[l]  = prior[l] + ((PriorCostW'(magnitude) << PriorShift) & {PriorCostW{disagree}});
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fire && first) begin
-      for (int p = 0; p < Terms; p++) begin
-        weight_q[p] <= HasTerms ? WeightW'(list_coef_q[p]) <<< 1 : '0;
-      end
-      own_q   <= own;
-      prior_q <= prior;
     end
   end
 
@@ -328,7 +336,7 @@ module mzd_tree_stage
       .in_cost_i  (b1_cost_q),
       .in_level_i (b1_level_q),
       .weight_i   (weight_q),
-      .own_i      (own_q),
+      .own_i      (own),
       .prior_i    (prior_q),
       .out_valid_o(b7_valid_q),
       .out_batch_o(b7_q),
