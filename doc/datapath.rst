@@ -625,6 +625,12 @@ parent list of one vector, 16 metric lanes (mzd_tree_lanes), a batch sorter (mzd
 loop (mzd_tree_merge). A level at or above 2Nt runs with one child per parent and a zero
 increment, so the list passes through it unchanged and in order.
 
+The coefficients travel with the list token. Stage q copies row q and C_q into its
+parent list when it loads a vector and keeps only the rows of the later levels with the
+vector, so the token leaving stage q carries rows q+1 to 7 and the last stage keeps none.
+A parent path at stage q holds the levels 0 to q-1 only, and the parent list and the path
+buffer store those levels and no others.
+
 A stage starts G parents per cycle and evaluates all P children of each started parent
 in the same batch, on lanes 0 to G*P-1. The number of parents per cycle is
 
@@ -646,7 +652,7 @@ b4           residual e per lane: partial sums plus the lane's own term
 b5           magnitude of e rounded to 8 fractional bits, saturation flag
 b6           square of the magnitude (the 16 squarers of the level)
 b7           child cost: parent cost, squared residual and prior term
-b8, b9       rank sort of the batch (pairwise compares, then scatter)
+b8, b9       odd-even merge sort of the batch, five compare layers per cycle
 merge        running K_MAX list merged with the sorted batch
 ===========  ==============================================================
 
@@ -719,9 +725,11 @@ output LLR.
 
 Children are enumerated parent rank ascending, then level index ascending. The child
 index n = rank * P + index follows that order, and lane l of a batch holds child
-base * P + l, where base is the rank of the batch's first parent. The batch sorter orders
-by cost and then by lane, and the merge loop keeps a list entry ahead of a batch entry of
-equal cost because the list holds earlier batches only. The result is the stable order of
+base * P + l, where base is the rank of the batch's first parent. The batch sorter is a
+network of 63 compare-exchange cells keyed on the valid flag, the cost and the child
+index. The child index rises with the lane, so the network orders by cost and then by
+lane. The merge loop keeps a list entry ahead of a batch entry of equal cost because the
+list holds earlier batches only. The result is the stable order of
 cost over n, which is the rule of the interface. Saturated costs are ordered the same way.
 
 6.5 Interval and flow control
@@ -737,8 +745,8 @@ vectors of different K or modulation. A stage holds at most three vectors (paren
 pipeline and survivor register). A full survivor register stalls the whole stage, which
 is how output backpressure reaches the input.
 
-The intervals measured over back-to-back vectors without backpressure are listed in the
-following table. The mixed stream changes K and modulation at random on every vector,
+The intervals measured by ``make test-unit-tree`` over back-to-back vectors without
+backpressure are listed in the following table. The mixed stream changes K and modulation at random on every vector,
 among the modes with an interval of 8 cycles. Its excess over 8 cycles per vector is a
 fixed latency difference at the ends of the stream (20 to 26 cycles for 128 to 1000
 vectors), so no cycle is lost at a change of mode.
@@ -752,6 +760,49 @@ K = 16, QPSK                64           8            8.00
 Mixed K and modulation      256          8            8.11
 K = 32, 256-QAM             64           32           32.00
 ==========================  ===========  ===========  =========
+
+6.6 Area
+--------
+
+The cells of one level stage were taken from ``make synth SYNTH_TOP=mzd_tree_stage``,
+which synthesizes the stage alone with the default parameters (level 0, K_MAX 16) and
+keeps its submodules apart in the cell report. Every part is one module, except that the
+stage module itself holds the parent list, the issue logic, the per-vector lane constants,
+the survivor register and the token assembly. The following table gives the cells and
+area of each part before and after the area changes, at the slow corner of ASAP7 before
+placement.
+
+===============================  ================  ============  ===========  =================  ================
+Part                             Module            Cells before  Cells after  Area before (um2)  Area after (um2)
+===============================  ================  ============  ===========  =================  ================
+Metric lanes                     mzd_tree_lanes    39,535        31,203       5,111              4,138
+Batch sort                       mzd_tree_sort     23,066        24,480       2,872              2,821
+Merge loop                       mzd_tree_merge    24,474        24,558       2,745              2,752
+Parent list and token registers  mzd_tree_stage    33,548        17,207       3,767              2,039
+Parent path buffer               u_hold_fifo       7,786         none         1,127              none
+Pass-through buffer              u_pass_fifo       5,474         5,474        791                791
+Coefficient rows                 u_coef_fifo,      18,301        17,395       2,647              2,471
+                                 then u_rest_fifo
+Stage total                                        152,184       120,317      19,060             15,013
+===============================  ================  ============  ===========  =================  ================
+
+The changes behind the difference are listed below.
+
+- The squarers add the partial products m_i m_j with i <= j only, which halves the
+  array of a plain multiply. The gated terms of the interference and prior sums are
+  added unconditionally, so each sum maps to one adder tree.
+- The own terms are formed from 15 shared multiples of the diagonal coefficient, and the
+  stage registers the coefficient and C_q instead of 16 own terms.
+- Stage q stores the parent path levels 0 to q-1 and the coefficient rows of levels
+  q+1 to 7 only. The first stage needs no path buffer, and the last stage stores no rows.
+- The batch sorter is an odd-even merge sort network of 63 compare-exchange cells in
+  place of 120 pairwise compares, a rank count and a 16-way scatter. Its area is about
+  the same, because every cell compares the 34-bit key and moves the whole entry.
+
+The merge loop is unchanged. It compares list entry a with batch entry c where
+a + c < K_MAX (136 compares at K_MAX 16) in a single layer with one select. A bitonic
+merge needs only 48 compare-exchange cells, but in five layers, and the loop must close
+in one cycle with one compare-and-select layer.
 
 7. Soft Output and Drain (mzd_llr)
 ==================================

@@ -103,13 +103,19 @@ placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
 | mzd_prep | 201,851 | 23,961 | 895 |
 | mzd_order | 225,148 | 29,438 | 1,097 |
 | mzd_chol | 357,156 | 46,335 | 960 |
-| mzd_tree | 1,393,439 | 173,360 | 1,084 |
+| mzd_tree, before the level stage changes | 1,393,439 | 173,360 | 1,084 |
+| mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 |
 | mzd_llr | 70,620 | 14,453 | 107 |
 | mzd_sched | 38,150 | 16,118 | 1,317 |
 | mzd_csr | 10,575 | 1,360 | 752 |
 
 mzd_ingress was not synthesized alone, and the full default
-build was not synthesized to the end (see below).
+build was not synthesized to the end (see below). The level stages were
+reduced after the mzd_tree figures were taken. One stage alone went from
+152,184 to 120,317 cells and from 19,060 to 15,013 um2, with its worst slack
+from 1,203 to 662 ps on the first half of the batch sort ("Manzini-MIMO
+Detector: Datapath", section 6.6). The reduced mzd_tree was not synthesized
+to the end, so its row is the earlier figure.
 
 ## Known Issues
 
@@ -119,8 +125,8 @@ yet built or a weakness that a test or a reading found.
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - Throughput with 256-vector tiles misses the target: 0.2438 vectors/cycle with two cells and 512-beat rings, 0.2475 with one cell and a 1,024-beat ring, and 0.1244 at 256-QAM against 0.125. With 32-vector tiles and a change of cell at every job the rate is 0.2500. The cause is not found. `top:throughput_64qam` is listed in `dv/known_failures.txt`.
 - Fairness with 32-vector tiles and rings of 448, 224, 112 and 112 beats misses the 2-point limit for the weight-2 cell (2.124 points). With 256-vector tiles every cell is within 1.7 points. `top:fairness` is listed in `dv/known_failures.txt`.
-- The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
-- The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
+- The full default build was not synthesized to the end. Synthesis of mzd_tree alone took 84 minutes and 1.39 million cells per engine before the level stages were reduced, so the whole build needs several hours. A run on the reduced tree was stopped unfinished after about an hour on a shared machine, so the tree's cells, area and slack after the reduction are not measured. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
+- The design is large: one K-best engine was about 1.4 million cells before placement. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The coverage and formal targets are not built yet: no line, branch or cover-point figures and no SymbiYosys proofs exist.
 - In the top-level cases every 256-QAM tile uses REUSE_ORDER, because almost no 256-QAM vector clears the ordering margin of the stimulus writer. MMSE ordering at 256-QAM is tested in `unit:order` only.
