@@ -746,10 +746,10 @@ pipeline and survivor register). A full survivor register stalls the whole stage
 is how output backpressure reaches the input.
 
 The intervals measured by ``make test-unit-tree`` over back-to-back vectors without
-backpressure are listed in the following table. The mixed stream changes K and modulation at random on every vector,
-among the modes with an interval of 8 cycles. Its excess over 8 cycles per vector is a
-fixed latency difference at the ends of the stream (20 to 26 cycles for 128 to 1000
-vectors), so no cycle is lost at a change of mode.
+backpressure are listed in the following table. The mixed stream changes K and
+modulation at random on every vector, among the modes with an interval of 8 cycles. Its
+excess over 8 cycles per vector is a fixed latency difference at the ends of the stream
+(20 to 26 cycles for 128 to 1000 vectors), so no cycle is lost at a change of mode.
 
 ==========================  ===========  ===========  =========
 Case                        Vectors      Target       Measured
