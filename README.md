@@ -109,13 +109,19 @@ placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
 | mzd_prep | 201,851 | 23,961 | 895 |
 | mzd_order | 225,148 | 29,438 | 1,097 |
 | mzd_chol | 357,156 | 46,335 | 960 |
-| mzd_tree | 1,393,439 | 173,360 | 1,084 |
+| mzd_tree, before the level stage changes | 1,393,439 | 173,360 | 1,084 |
+| mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 |
 | mzd_llr | 70,620 | 14,453 | 107 |
 | mzd_sched | 38,150 | 16,118 | 1,317 |
 | mzd_csr | 10,575 | 1,360 | 752 |
 
 mzd_ingress was not synthesized alone, and the full default
-build was not synthesized to the end (see below).
+build was not synthesized to the end (see below). The level stages were
+reduced after the mzd_tree figures were taken. One stage alone went from
+152,184 to 120,317 cells and from 19,060 to 15,013 um2, with its worst slack
+from 1,203 to 662 ps on the first half of the batch sort ("Manzini-MIMO
+Detector: Datapath", section 6.6). The reduced mzd_tree was not synthesized
+to the end, so its row is the earlier figure.
 
 ## Known Issues
 
@@ -126,8 +132,8 @@ yet built or a weakness that a test or a reading found.
 - Fairness misses the 2 % limit, which is relative to each cell's own share. With 256-vector tiles the weight-1 cells receive 992 records in their worst 8,192-record window against 1,024 +-20, one 32-vector turn short. Those windows start within the first 512 records, and the later windows stay within 1,016 to 1,032. With 32-vector tiles every cell misses the limit, the weight-4 cell receiving 3,578 records against 4,096 +-81 (3,712 in the windows from record 512 on) and each weight-1 cell 1,247 against 1,024 +-20. The limit of a weight-1 cell (20 records) is smaller than one turn of 32 vectors, so a single turn lost or gained in a window fails it. `top:fairness` is listed in `dv/known_failures.txt`.
 - `unit:sched` (`sched_dwrr_fairness`) still checks the share deviation in points of the whole stream against 2 points, not against 2 % of each cell's share.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
-- The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
-- The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
+- The full default build was not synthesized to the end. Synthesis of mzd_tree alone took 84 minutes and 1.39 million cells per engine before the level stages were reduced, so the whole build needs several hours. A run on the reduced tree was stopped unfinished after about an hour on a shared machine, so the tree's cells, area and slack after the reduction are not measured. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
+- The design is large: one K-best engine was about 1.4 million cells before placement. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The coverage target is not built yet: no line, branch or cover-point figures exist.
 - mzd_sched can issue a job of a flushed epoch. When a cell is flushed and enabled again while a DWRR turn of that cell is between its load and select cycles, the job loaded before the flush is dispatched to the new epoch with the old slot and tile. `formal:sched/bmc_reenable` fails at step 11 and is listed in `dv/known_failures.txt`. The other scheduler proofs assume no enable within 8 cycles of `cell_clear_o`.
