@@ -1,7 +1,6 @@
 rtl/pkg/mzd_pkg.sv
 rtl/engine/mzd_order_pkg.sv
 rtl/engine/mzd_chol_pkg.sv
-rtl/engine/mzd_chol_sched_pkg.sv
 rtl/engine/mzd_tree_pkg.sv
 rtl/prep/mzd_prep_pkg.sv
 rtl/common/mzd_fifo.sv
@@ -39,9 +38,10 @@ rtl/engine/mzd_order_rank.sv
 rtl/engine/mzd_order.sv
 rtl/engine/mzd_chol_rsqrt_rom.sv
 rtl/engine/mzd_chol_rsqrt.sv
-rtl/engine/mzd_chol_chain.sv
 rtl/engine/mzd_chol_upd.sv
 rtl/engine/mzd_chol_scl.sv
+rtl/engine/mzd_chol_column.sv
+rtl/engine/mzd_chol_subst.sv
 rtl/engine/mzd_chol.sv
 rtl/engine/mzd_tree_coef.sv
 rtl/engine/mzd_tree_lanes.sv

@@ -5,7 +5,6 @@
 module mzd_chol
   import mzd_pkg::*;
   import mzd_chol_pkg::*;
-  import mzd_chol_sched_pkg::*;
 (
     input  logic                 clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -25,18 +24,51 @@ module mzd_chol
 );
 
   localparam int unsigned JobSlots = 2;
-  localparam int unsigned SlotDepth = OutSlot + 1;
+  localparam int unsigned OutSlot = slot_of(OutCycle);
   localparam int unsigned SigmaMsbW = $clog2(RecipW);
   localparam logic [PhaseW-1:0] LastPhase = '1;
-  localparam logic [PhaseW-1:0] OutPhaseW = PhaseW'(OutPhase);
+  localparam logic [PhaseW-1:0] OutPhase = phase_of(OutCycle);
   localparam logic signed [WordW-1:0] WordOne = WordW'(1) << WordFrac;
 
-  typedef struct packed {
-    mzd_vinfo_t       info;
-    mzd_flags_t       flags;
-    logic [PermW-1:0] perm;
-    mzd_priors_t      prior;
-  } side_t;
+  typedef chol_op_t [DimMax-1:0][DimMax+1:0] scale_table_t;
+  typedef chol_op_t [DimMax-1:0][update_ops(DimMax-1)-1:0] update_table_t;
+  typedef chol_op_t [DimMax-1:0][DimMax-1:0] subst_table_t;
+  typedef chol_op_t [LowerN-1:0] sigma_table_t;
+
+  function automatic scale_table_t scale_table();
+    for (int q = 0; q < DimMax; q++) begin
+      for (int j = 0; j < DimMax + 2; j++) begin
+        scale_table[q][j] = scale_op(q, j);
+      end
+    end
+  endfunction
+
+  function automatic update_table_t update_table();
+    for (int q = 0; q < DimMax; q++) begin
+      for (int k = 0; k < update_ops(DimMax - 1); k++) begin
+        update_table[q][k] = update_op(q, k);
+      end
+    end
+  endfunction
+
+  function automatic subst_table_t subst_table();
+    for (int i = 0; i < DimMax; i++) begin
+      for (int j = 0; j < DimMax; j++) begin
+        subst_table[i][j] = subst_op(i, j);
+      end
+    end
+  endfunction
+
+  function automatic sigma_table_t sigma_table();
+    for (int k = 0; k < LowerN; k++) begin
+      sigma_table[k] = sigma_op(k);
+    end
+  endfunction
+
+  localparam scale_table_t ScaleTable = scale_table();
+  localparam update_table_t UpdateTable = update_table();
+  localparam subst_table_t SubstTable = subst_table();
+  localparam sigma_table_t SigmaTable = sigma_table();
 
   // ===========================================================================
   // Job slots
@@ -91,10 +123,10 @@ module mzd_chol
   logic advance;
   logic accept;
   logic produce;
-  logic [SlotDepth-1:0] slot_valid_q;
+  logic [Slots-1:0] slot_valid_q;
   logic out_valid_q;
 
-  assign produce = (phase_q == OutPhaseW) && slot_valid_q[OutSlot];
+  assign produce = (phase_q == OutPhase) && slot_valid_q[OutSlot];
   assign advance = !(produce && out_valid_q);
   assign vec_ready_o = advance && (phase_q == '0) && job_head_valid;
   assign accept = vec_valid_i && vec_ready_o;
@@ -121,7 +153,7 @@ module mzd_chol
   logic [DimMax-1:0][DimMax-1:0][GramW-1:0] gram_rows;
   logic [DimMax-1:0][DimW-1:0] perm;
   logic [DimW:0] dims;
-  logic [WordW-1:0] in_word[InWords];
+  chol_rec_t rec_in;
 
   assign perm = vec_i.perm;
   assign dims = {1'b0, vec_i.info.nt_m1, 1'b0} + (DimW + 1)'(2);
@@ -135,169 +167,165 @@ module mzd_chol
     for (int i = 0; i < DimMax; i++) begin
       gram_rows[i] = gram_full[perm[i]];
     end
+
+    rec_in = '0;
+    rec_in.side = '{info: vec_i.info, flags: vec_i.flags, perm: vec_i.perm, prior: vec_i.prior};
+    rec_in.sigma = job_head.sigma;
     // levels at 2Nt and above get the identity
     for (int i = 0; i < DimMax; i++) begin
       for (int j = 0; j <= i; j++) begin
         if ((DimW + 1)'(i) < dims && (DimW + 1)'(j) < dims) begin
-          in_word[i*(i+1)/2+j] = WordW'(signed'(gram_rows[i][perm[j]])) <<< (WordFrac - GramFrac);
+          rec_in.a[i][j] = WordW'(signed'(gram_rows[i][perm[j]])) <<< (WordFrac - GramFrac);
         end else begin
-          in_word[i*(i+1)/2+j] = (i == j) ? WordOne : '0;
+          rec_in.a[i][j] = (i == j) ? WordOne : '0;
         end
       end
-    end
-    for (int i = 0; i < DimMax; i++) begin
       if ((DimW + 1)'(i) < dims) begin
-        in_word[LowerN+i] = WordW'(signed'(vec_i.mf[perm[i]])) <<< (WordFrac - MfFrac);
-      end else begin
-        in_word[LowerN+i] = '0;
+        rec_in.b[i] = WordW'(signed'(vec_i.mf[perm[i]])) <<< (WordFrac - MfFrac);
       end
     end
-    in_word[LowerN+DimMax] = WordW'(job_head.sigma);
   end
 
   // ===========================================================================
-  // Value chains
+  // Vector records
   // ===========================================================================
-  logic [WordW-1:0] tap[Taps];
-  logic [WordW-1:0] source[Sources];
+  // Records move one slot at the end of every interval, carrying the writes
+  // of that last phase with them.
+  chol_rec_t [Slots-1:0] rec_q;
+  chol_rec_t [Slots-1:0] rec_next;
 
-  for (genvar k = 0; k < InWords; k++) begin : g_in
-    assign source[Lanes+k] = in_word[k];
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      if (phase_q == LastPhase) begin
+        for (int k = 1; k < Slots; k++) begin
+          rec_q[k] <= rec_next[k-1];
+        end
+      end else begin
+        for (int k = 1; k < Slots; k++) begin
+          rec_q[k] <= rec_next[k];
+        end
+      end
+      rec_q[0] <= (phase_q == '0) ? rec_in : rec_next[0];
+    end
   end
 
-  for (genvar v = 0; v < Values; v++) begin : g_value
-    logic [ValDepth[v]-1:0][WordW-1:0] chain_tap;
+  // ===========================================================================
+  // Column stages
+  // ===========================================================================
+  rword_t [DimMax-1:0] rsqrt;
+  word_t [DimMax-1:0][MaxSclLanes-1:0] scale;
+  word_t [DimMax-1:0][MaxUpdLanes-1:0] update;
 
-    mzd_chol_chain #(
-        .Depth(ValDepth[v]),
-        .Kind (ValKind[v]),
-        .Phase(ValPhase[v])
-    ) u_chain (
+  for (genvar q = 0; q < DimMax; q++) begin : g_column
+    mzd_chol_column #(
+        .Column(q)
+    ) u_column (
         .clk_i    (clk_i),
         .advance_i(advance),
         .phase_i  (phase_q),
-        .word_i   (source[ValWriter[v]]),
-        .tap_o    (chain_tap)
-    );
-
-    for (genvar k = 0; k < ValDepth[v]; k++) begin : g_tap
-      assign tap[ValTap[v]+k] = chain_tap[k];
-    end
-  end
-
-  // ===========================================================================
-  // Update lanes
-  // ===========================================================================
-  for (genvar u = 0; u < UpdLanes; u++) begin : g_upd
-    logic [Interval-1:0][LW-1:0] a_pick;
-    logic [Interval-1:0][LW-1:0] b_pick;
-    logic [Interval-1:0][WordW-1:0] c_pick;
-
-    for (genvar ph = 0; ph < Interval; ph++) begin : g_phase
-      assign a_pick[ph] = tap[UpdTapA[u][ph]][LShift+:LW];
-      assign b_pick[ph] = tap[UpdTapB[u][ph]][LShift+:LW];
-      assign c_pick[ph] = tap[UpdTapC[u][ph]];
-    end
-
-    mzd_chol_upd u_lane (
-        .clk_i    (clk_i),
-        .advance_i(advance),
-        .a_i      (a_pick[phase_q]),
-        .b_i      (b_pick[phase_q]),
-        .c_i      (c_pick[phase_q]),
-        .result_o (source[u])
+        .floor_i  (pivot_floor_i),
+        .rec_i    (rec_q),
+        .rsqrt_o  (rsqrt[q]),
+        .scale_o  (scale[q]),
+        .update_o (update[q])
     );
   end
 
   // ===========================================================================
-  // Scale lanes
+  // Substitution and output scaling
   // ===========================================================================
-  for (genvar u = 0; u < SclLanes; u++) begin : g_scl
-    logic [Interval-1:0][WordW-1:0] a_pick;
-    logic [Interval-1:0][ScaleW-1:0] r_pick;
-    logic [Interval-1:0] sigma_pick;
+  // verilator lint_off UNUSEDSIGNAL
+  // the solution lane returns an L value inside its word
+  word_t subst_scale;
+  // verilator lint_on UNUSEDSIGNAL
+  word_t [SubstLanes-1:0] subst_update;
+  word_t [SigmaLanes-1:0] sigma_scale;
 
-    for (genvar ph = 0; ph < Interval; ph++) begin : g_phase
-      assign a_pick[ph] = tap[SclTapA[u][ph]];
-      assign r_pick[ph] = tap[SclTapR[u][ph]][ScaleW-1:0];
-      assign sigma_pick[ph] = SclSigma[u][ph] != 0;
-    end
-
-    mzd_chol_scl u_lane (
-        .clk_i    (clk_i),
-        .advance_i(advance),
-        .a_i      (a_pick[phase_q]),
-        .r_i      (r_pick[phase_q]),
-        .sigma_i  (sigma_pick[phase_q]),
-        .result_o (source[UpdLanes+u])
-    );
-  end
-
-  // ===========================================================================
-  // Reciprocal square root
-  // ===========================================================================
-  logic [Interval-1:0][WordW-1:0] pivot_pick;
-  rword_t rsqrt;
-
-  for (genvar ph = 0; ph < Interval; ph++) begin : g_pivot
-    assign pivot_pick[ph] = tap[RsqTap[ph]];
-  end
-
-  mzd_chol_rsqrt u_rsqrt (
+  mzd_chol_subst u_subst (
       .clk_i    (clk_i),
       .advance_i(advance),
-      .pivot_i  (pivot_pick[phase_q]),
-      .floor_i  (pivot_floor_i),
-      .r_o      (rsqrt)
+      .phase_i  (phase_q),
+      .rec_i    (rec_q),
+      .scale_o  (subst_scale),
+      .update_o (subst_update),
+      .sigma_o  (sigma_scale)
   );
 
-  assign source[RsqLane] = WordW'(rsqrt);
-
   // ===========================================================================
-  // Side band
+  // Write back
   // ===========================================================================
-  side_t side_in;
-  side_t side_out;
+  always_comb begin
+    rec_next = rec_q;
 
-  assign side_in = '{
-          info: vec_i.info,
-          flags: vec_i.flags,
-          perm: vec_i.perm,
-          prior: vec_i.prior
-      };
-
-  for (genvar k = 0; k < SlotDepth; k++) begin : g_side
-    side_t side_q;
-    if (k == 0) begin : g_head
-      always_ff @(posedge clk_i) begin
-        if (accept) begin
-          side_q <= side_in;
+    // columns
+    for (int q = 0; q < DimMax; q++) begin
+      if (phase_q == phase_of(column_start(q) + RsqLatency)) begin
+        rec_next[slot_of(column_start(q)+RsqLatency)].r[q] = rsqrt[q];
+      end
+      for (int j = 0; j < scale_ops(q); j++) begin
+        if (phase_q == phase_of(ScaleTable[q][j].issue + SclLatency)) begin
+          if (ScaleTable[q][j].rhs) begin
+            rec_next[slot_of(ScaleTable[q][j].issue+SclLatency)].z[q] =
+                scale[q][ScaleTable[q][j].lane][LShift+:LW];
+          end else begin
+            rec_next[slot_of(ScaleTable[q][j].issue+SclLatency)].l[q][ScaleTable[q][j].col] =
+                scale[q][ScaleTable[q][j].lane][LShift+:LW];
+          end
         end
       end
-    end else begin : g_body
-      always_ff @(posedge clk_i) begin
-        if (advance && phase_q == LastPhase) begin
-          side_q <= g_side[k-1].side_q;
+      for (int k = 0; k < update_ops(q); k++) begin
+        if (phase_q == phase_of(UpdateTable[q][k].issue + UpdLatency)) begin
+          if (UpdateTable[q][k].rhs) begin
+            rec_next[slot_of(UpdateTable[q][k].issue+UpdLatency)].b[UpdateTable[q][k].row] =
+                update[q][UpdateTable[q][k].lane];
+          end else begin
+            rec_next[slot_of(UpdateTable[q][k].issue+UpdLatency)].a[UpdateTable[q][k].row][
+                UpdateTable[q][k].col] = update[q][UpdateTable[q][k].lane];
+          end
         end
       end
     end
-  end
 
-  assign side_out = g_side[OutSlot].side_q;
+    // forward substitution
+    for (int j = 0; j < DimMax; j++) begin
+      if (phase_q == phase_of(subst_issue(j) + SclLatency)) begin
+        rec_next[slot_of(subst_issue(j)+SclLatency)].s[j] = subst_scale[LShift+:LW];
+      end
+    end
+    for (int i = 1; i < DimMax; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (phase_q == phase_of(SubstTable[i][j].issue + UpdLatency)) begin
+          rec_next[slot_of(SubstTable[i][j].issue+UpdLatency)].acc[i] =
+              subst_update[SubstTable[i][j].lane];
+        end
+      end
+    end
+
+    // output factor
+    for (int k = 0; k < LowerN; k++) begin
+      if (phase_q == phase_of(SigmaTable[k].issue + SclLatency)) begin
+        rec_next[slot_of(SigmaTable[k].issue+SclLatency)].f[SigmaTable[k].row][SigmaTable[k].col] =
+            sigma_scale[SigmaTable[k].lane][FactorW-1:0];
+      end
+    end
+  end
 
   // ===========================================================================
   // Output
   // ===========================================================================
   mzd_chol_vec_t result;
+  side_t side_out;
   logic [DimW:0] out_dims;
   logic pivot_flag;
   logic zero;
+
+  assign side_out = rec_q[OutSlot].side;
 
   always_comb begin
     out_dims   = {1'b0, side_out.info.nt_m1, 1'b0} + (DimW + 1)'(2);
     pivot_flag = side_out.flags.pivot;
     for (int q = 0; q < DimMax; q++) begin
-      if ((DimW + 1)'(q) < out_dims && tap[OutFlagTap[q]][RW-1]) begin
+      if ((DimW + 1)'(q) < out_dims && rec_q[OutSlot].r[q][RW-1]) begin
         pivot_flag = 1'b1;
       end
     end
@@ -313,9 +341,9 @@ module mzd_chol
     for (int q = 0; q < DimMax; q++) begin
       if ((DimW + 1)'(q) < out_dims && !zero) begin
         for (int p = 0; p <= q; p++) begin
-          result.factor[q][p] = tap[OutFactorTap[q][p]][FactorW-1:0];
+          result.factor[q][p] = rec_q[OutSlot].f[q][p];
         end
-        result.sol[q] = sol_word(tap[OutSolTap[q]][LShift+:LW]);
+        result.sol[q] = sol_word(rec_q[OutSlot].s[q]);
       end
     end
   end

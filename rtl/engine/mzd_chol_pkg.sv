@@ -1,5 +1,5 @@
 // =============================================================================
-// mzd_chol_pkg.sv : internal formats of mzd_chol
+// mzd_chol_pkg.sv : formats, record and timing of mzd_chol
 // =============================================================================
 
 package mzd_chol_pkg;
@@ -10,8 +10,8 @@ package mzd_chol_pkg;
   // Formats
   // ===========================================================================
 
-  // Every chain word holds Q15.20. Factor entries, z and s use the L range
-  // (Q9.16) inside it, r words pack flag, exponent and mantissa.
+  // Trailing matrix, right-hand side and sums are Q15.20 words. Factor entries,
+  // z and s use the L range (Q9.16), r words pack flag, exponent and mantissa.
   localparam int unsigned WordW = 36;
   localparam int unsigned WordFrac = 20;
   localparam int unsigned LW = 26;
@@ -35,33 +35,242 @@ package mzd_chol_pkg;
   localparam int unsigned SclBaseL = WordFrac + MantFrac - LFrac;
   localparam int unsigned SclBaseF = WordFrac + MantFrac - FactorFrac;
 
-  // ===========================================================================
-  // Chain kinds
-  // ===========================================================================
-
-  localparam int unsigned KindA = 0;
-  localparam int unsigned KindL = 1;
-  localparam int unsigned KindR = 2;
-  localparam int unsigned KindF = 3;
-
-  function automatic int unsigned kind_bits(input int unsigned kind);
-    case (kind)
-      KindL:   return LW;
-      KindR:   return RW;
-      KindF:   return FactorW;
-      default: return WordW;
-    endcase
-  endfunction
+  typedef logic [RW-1:0] rword_t;
+  typedef logic [WordW-1:0] word_t;
+  typedef logic [LW-1:0] lword_t;
 
   // ===========================================================================
   // Job slot
   // ===========================================================================
 
-  typedef logic [RW-1:0] rword_t;
-
   typedef struct packed {
     logic [LowerN-1:0][GramW-1:0] lower;
     rword_t                       sigma;
   } job_store_t;
+
+  // ===========================================================================
+  // Vector record
+  // ===========================================================================
+
+  typedef struct packed {
+    mzd_vinfo_t       info;
+    mzd_flags_t       flags;
+    logic [PermW-1:0] perm;
+    mzd_priors_t      prior;
+  } side_t;
+
+  // One record per 8-cycle slot. a and b are updated in place, column by
+  // column, then acc collects the forward substitution sums.
+  typedef struct packed {
+    side_t                                      side;
+    rword_t                                     sigma;
+    word_t [DimMax-1:0][DimMax-1:0]             a;
+    word_t [DimMax-1:0]                         b;
+    rword_t [DimMax-1:0]                        r;
+    lword_t [DimMax-1:0][DimMax-1:0]            l;
+    lword_t [DimMax-1:0]                        z;
+    word_t [DimMax-1:0]                         acc;
+    lword_t [DimMax-1:0]                        s;
+    logic [DimMax-1:0][DimMax-1:0][FactorW-1:0] f;
+  } chol_rec_t;
+
+  // ===========================================================================
+  // Timing
+  // ===========================================================================
+
+  // Cycles count from acceptance, which is phase 0 of slot 0. A value written
+  // at the end of cycle t can be read from cycle t + 1.
+  localparam int unsigned Interval = 8;
+  localparam int unsigned UpdLatency = 1;
+  localparam int unsigned SclLatency = 2;
+  localparam int unsigned RsqLatency = 2;
+  localparam int unsigned RestStart = 9;
+  localparam int unsigned SubstStart = 63;
+  localparam int unsigned SubstStep = 5;
+  localparam int unsigned SigmaStart = 64;
+  localparam int unsigned SigmaLanes = 5;
+  localparam int unsigned SubstLanes = 4;
+  localparam int unsigned OutCycle = 101;
+  localparam int unsigned Slots = OutCycle / Interval + 1;
+  localparam int unsigned MaxSclLanes = 2;
+  localparam int unsigned MaxUpdLanes = 5;
+
+  typedef struct packed {
+    int unsigned lane;
+    int unsigned issue;
+    logic        rhs;
+    int unsigned row;
+    int unsigned col;
+  } chol_op_t;
+
+  // ===========================================================================
+  // Column stages
+  // ===========================================================================
+
+  // column q reads its pivot 8 cycles after column q + 1
+  function automatic int unsigned column_start(input int unsigned q);
+    return 1 + Interval * (DimMax - 1 - q);
+  endfunction
+
+  function automatic int unsigned scale_lanes(input int unsigned q);
+    return (q == DimMax - 1) ? 2 : 1;
+  endfunction
+
+  function automatic int unsigned scale_ops(input int unsigned q);
+    return q + 2;
+  endfunction
+
+  // l[q][q-1] leads because the next pivot waits for it, z follows so that
+  // the right-hand side updates can start early, l[q][q] comes last
+  function automatic chol_op_t scale_op(input int unsigned q, input int unsigned j);
+    chol_op_t op;
+    op.lane  = j % scale_lanes(q);
+    op.issue = column_start(q) + 3 + j / scale_lanes(q);
+    op.row   = q;
+    op.rhs   = 1'b0;
+    if (q == 0) begin
+      op.rhs = (j == 0);
+      op.col = 0;
+    end else if (j == 0) begin
+      op.col = q - 1;
+    end else if (j == 1) begin
+      op.rhs = 1'b1;
+      op.col = q;
+    end else if (j <= q) begin
+      op.col = q - j;
+    end else begin
+      op.col = q;
+    end
+    return op;
+  endfunction
+
+  // rest lanes per column, after lane 0 which runs the row of the next pivot
+  function automatic int unsigned rest_lanes(input int unsigned q);
+    case (q)
+      7:       return 4;
+      6:       return 3;
+      5:       return 2;
+      4:       return 1;
+      3:       return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned update_lanes(input int unsigned q);
+    return (q == 0) ? 0 : 1 + rest_lanes(q);
+  endfunction
+
+  function automatic int unsigned update_ops(input int unsigned q);
+    return q * (q + 3) / 2;
+  endfunction
+
+  // Lane 0 updates the pivot, b[q-1] and row q-1, which the next column reads
+  // first. The other entries follow on the rest lanes from RestStart, grouped
+  // by the later of their two factor entries, and any overflow goes back to
+  // lane 0 after its row.
+  function automatic chol_op_t update_op(input int unsigned q, input int unsigned k);
+    chol_op_t op;
+    int unsigned rest;
+    int unsigned index;
+    op.rhs = 1'b0;
+    if (k < q + 1) begin
+      op.lane  = 0;
+      op.issue = column_start(q) + 6 + k;
+      op.row   = q - 1;
+      op.col   = (k == 0) ? q - 1 : q - k;
+      op.rhs   = (k == 1);
+    end else begin
+      rest   = k - (q + 1);
+      index  = 0;
+      op.row = 0;
+      op.col = 0;
+      for (int p2 = int'(q) - 2; p2 >= 0; p2--) begin
+        for (int p1 = int'(q) - 2; p1 >= p2 - 1; p1--) begin
+          if (index == rest) begin
+            op.row = (p1 < p2) ? p2 : p1;
+            op.col = p2;
+            op.rhs = (p1 < p2);
+          end
+          index++;
+        end
+      end
+      if (rest < Interval * rest_lanes(q)) begin
+        op.lane  = 1 + rest % rest_lanes(q);
+        op.issue = column_start(q) + RestStart + rest / rest_lanes(q);
+      end else begin
+        op.lane  = 0;
+        op.issue = column_start(q) + 7 + q + rest - Interval * rest_lanes(q);
+      end
+    end
+    return op;
+  endfunction
+
+  // ===========================================================================
+  // Substitution and output scaling
+  // ===========================================================================
+
+  // s[j] is scaled every SubstStep cycles, five being the scale plus update
+  // latency and prime to the interval, so the one scale lane never collides
+  function automatic int unsigned subst_issue(input int unsigned j);
+    return SubstStart + SubstStep * j;
+  endfunction
+
+  // Rows share lanes in pairs (1, 7), (2, 6), (3, 5) and 4. The longer row of
+  // a pair steps aside by these cycles from the phases of the shorter one.
+  function automatic int unsigned subst_delay(input int unsigned i, input int unsigned j);
+    case (i)
+      7: return (j == 0) ? 1 : (j == 5) ? 2 : 0;
+      6: return (j == 0) ? 2 : (j <= 2) ? 1 : 0;
+      5: return (j <= 2) ? 1 : 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic chol_op_t subst_op(input int unsigned i, input int unsigned j);
+    chol_op_t op;
+    op.lane  = (i <= SubstLanes) ? i - 1 : DimMax - i - 1;
+    op.issue = subst_issue(j) + SclLatency + 1 + subst_delay(i, j);
+    op.row   = i;
+    op.col   = j;
+    op.rhs   = (j == 0);
+    return op;
+  endfunction
+
+  function automatic chol_op_t sigma_op(input int unsigned k);
+    chol_op_t op;
+    int unsigned index;
+    index  = 0;
+    op.row = 0;
+    op.col = 0;
+    for (int q = 0; q < DimMax; q++) begin
+      for (int p = 0; p <= q; p++) begin
+        if (index == k) begin
+          op.row = q;
+          op.col = p;
+        end
+        index++;
+      end
+    end
+    op.lane  = k % SigmaLanes;
+    op.issue = SigmaStart + k / SigmaLanes;
+    op.rhs   = 1'b0;
+    return op;
+  endfunction
+
+  // ===========================================================================
+  // Word helpers
+  // ===========================================================================
+
+  function automatic word_t l_to_word(input lword_t value);
+    return {{(WordW - LW - LShift) {value[LW-1]}}, value, LShift'(0)};
+  endfunction
+
+  function automatic int unsigned slot_of(input int unsigned cycle);
+    return cycle / Interval;
+  endfunction
+
+  function automatic logic [PhaseW-1:0] phase_of(input int unsigned cycle);
+    return PhaseW'(cycle % Interval);
+  endfunction
 
 endpackage

@@ -3,10 +3,11 @@
 # =============================================================================
 BUILD ?= build/unit/chol
 SRCS  := rtl/pkg/mzd_pkg.sv rtl/common/mzd_fifo.sv \
-         rtl/engine/mzd_chol_pkg.sv rtl/engine/mzd_chol_sched_pkg.sv \
+         rtl/engine/mzd_chol_pkg.sv \
          rtl/engine/mzd_chol_rsqrt_rom.sv rtl/engine/mzd_chol_rsqrt.sv \
-         rtl/engine/mzd_chol_chain.sv rtl/engine/mzd_chol_upd.sv \
-         rtl/engine/mzd_chol_scl.sv rtl/engine/mzd_chol.sv \
+         rtl/engine/mzd_chol_upd.sv \
+         rtl/engine/mzd_chol_scl.sv rtl/engine/mzd_chol_column.sv \
+         rtl/engine/mzd_chol_subst.sv rtl/engine/mzd_chol.sv \
          dv/unit/chol/tb_chol.sv
 
 .PHONY: run
