@@ -338,6 +338,18 @@ def build(folder):
         well_job(rng, t, vectors=int(rng.integers(1, 5)))
     tests.append(t)
 
+    # a job switch at every vector, back to back, every Nt in turn
+    t = Test("switch", FLOOR_RESET, 100, 100, 100)
+    for k in range(64):
+        well_job(rng, t, nt=k % 4 + 1, vectors=1)
+    tests.append(t)
+
+    # random stalls from the output side only, inputs always offered
+    t = Test("stalls", FLOOR_RESET, 35, 100, 100)
+    for _ in range(40):
+        well_job(rng, t)
+    tests.append(t)
+
     os.makedirs(folder, exist_ok=True)
     for t in tests:
         t.write(folder)

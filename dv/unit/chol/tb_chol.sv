@@ -76,6 +76,8 @@ module tb_chol;
   string fail_reason;
   string build_dir;
   int unsigned lfsr;
+  int stall_cycles;
+  int ready_pct_run;
 
   always @(posedge clk) cycle = cycle + 1;
 
@@ -289,6 +291,11 @@ module tb_chol;
     end
   endfunction
 
+  // output held back by the downstream side
+  always @(negedge clk) begin
+    if (rst_n && vec_valid_out && !vec_ready_in) stall_cycles++;
+  end
+
   always @(negedge clk) begin
     if (rst_n && vec_valid_out && vec_ready_in) begin
       if (received >= num_vecs) begin
@@ -313,7 +320,12 @@ module tb_chol;
     int min_out;
     int max_out;
     int latency;
+    real mean_in;
+    real mean_out;
     failures = 0;
+    stall_cycles = 0;
+    mean_in = 0.0;
+    mean_out = 0.0;
     received = 0;
     unchecked = 0;
     flagged = 0;
@@ -336,6 +348,7 @@ module tb_chol;
         repeat (200) @(posedge clk);
       end
     join
+    ready_pct_run = ready_pct;
     ready_pct = 100;
     if (received != num_vecs) note($sformatf("%0d of %0d vectors came out", received, num_vecs));
 
@@ -352,12 +365,30 @@ module tb_chol;
       max_out = (gap > max_out) ? gap : max_out;
     end
     latency = int'(output_cycle[0] - accept_cycle[0]);
-    if (name == "interval" && (min_in != Interval || max_in != Interval ||
-                               min_out != Interval || max_out != Interval)) begin
+    if ((name == "interval" || name == "switch") &&
+        (min_in != Interval || max_in != Interval || min_out != Interval || max_out != Interval))
+    begin
       note($sformatf("interval in %0d..%0d, out %0d..%0d cycles", min_in, max_in, min_out, max_out
            ));
     end
     if (min_in < Interval) note($sformatf("two vectors accepted %0d cycles apart", min_in));
+    if (name == "stalls" && stall_cycles == 0) note("no stall from the output side");
+
+    // mean interval over the run, from first to last acceptance and output
+    if (received > 1) begin
+      mean_in  = real'(accept_cycle[received-1] - accept_cycle[0]) / real'(received - 1);
+      mean_out = real'(output_cycle[received-1] - output_cycle[0]) / real'(received - 1);
+    end
+    if (name == "interval" || name == "switch") begin
+      $display("FIGURE chol_interval_in_%s %0.4f cycles/vector (%0d vectors, %0d jobs)", name,
+               mean_in, received, num_jobs);
+      $display("FIGURE chol_interval_out_%s %0.4f cycles/vector (%0d vectors, %0d jobs)", name,
+               mean_out, received, num_jobs);
+    end
+    if (name == "stalls") begin
+      $display("FIGURE chol_stall_cycles %0d cycles (%0d vectors, ready %0d %%)", stall_cycles,
+               received, ready_pct_run);
+    end
 
     $display("  %s: %0d vectors, %0d flagged, %0d without numeric check, worst error %0d LSB", name,
              received, flagged, unchecked, worst_lsb, " (factor) %0d LSB (sol)", worst_sol_lsb);
