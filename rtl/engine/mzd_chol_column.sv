@@ -24,6 +24,9 @@ module mzd_chol_column
   localparam int unsigned UpdLanes = update_lanes(Column);
   localparam int unsigned UpdOps = update_ops(Column);
 
+  logic [MaxSclLanes-1:0][SclOps-1:0] scale_issue;
+  logic [MaxUpdLanes-1:0][  UpdOps:0] update_issue;
+
   // ===========================================================================
   // Pivot and reciprocal square root
   // ===========================================================================
@@ -51,6 +54,7 @@ module mzd_chol_column
         logic active;
 
         assign active = (Op.lane == lane) && (phase_i == phase_of(Op.issue));
+        assign scale_issue[lane][j] = active;
         assign pick_a[j] = !active ? '0 :
             Op.rhs ? rec_i[Slot].b[Column] : rec_i[Slot].a[Column][Op.col];
         assign pick_r[j] = active ? rec_i[Slot].r[Column][ScaleW-1:0] : '0;
@@ -75,6 +79,7 @@ module mzd_chol_column
       );
     end else begin : g_unused
       assign scale_o[lane] = '0;
+      assign scale_issue[lane] = '0;
     end
   end
 
@@ -101,6 +106,7 @@ module mzd_chol_column
 
         assign active = (Op.lane == lane) && (phase_i == phase_of(Op.issue));
         assign active_c = (Op.lane == lane) && (phase_i == phase_of(Op.issue + 1));
+        assign update_issue[lane][k] = active;
         assign pick_a[k] = active ? rec_i[Slot].l[Column][Op.row] : '0;
         assign pick_b[k] = !active ? '0 :
             Op.rhs ? rec_i[Slot].z[Column] : rec_i[Slot].l[Column][Op.col];
@@ -127,9 +133,27 @@ module mzd_chol_column
           .c_i      (minuend),
           .result_o (update_o[lane])
       );
+
+      assign update_issue[lane][UpdOps] = 1'b0;
     end else begin : g_unused
       assign update_o[lane] = '0;
+      assign update_issue[lane] = '0;
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < MaxSclLanes; lane++) begin : g_scl_check
+    a_scale_once :
+    assert property (@(posedge clk_i) $onehot0(scale_issue[lane]));
+  end
+
+  for (genvar lane = 0; lane < MaxUpdLanes; lane++) begin : g_upd_check
+    a_update_once :
+    assert property (@(posedge clk_i) $onehot0(update_issue[lane]));
+  end
+`endif
 
 endmodule

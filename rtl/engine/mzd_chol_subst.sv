@@ -17,6 +17,10 @@ module mzd_chol_subst
 
   localparam int unsigned SigmaOps = LowerN;
 
+  logic [DimMax-1:0] scale_issue;
+  logic [SubstLanes-1:0][DimMax-1:0][DimMax-1:0] update_issue;
+  logic [SigmaLanes-1:0][SigmaOps-1:0] sigma_issue;
+
   // ===========================================================================
   // Solution scale, s[j] = acc[j] * r[j]
   // ===========================================================================
@@ -30,6 +34,7 @@ module mzd_chol_subst
     logic active;
 
     assign active = phase_i == phase_of(subst_issue(j));
+    assign scale_issue[j] = active;
     assign pick_a[j] = !active ? '0 : (j == 0) ? l_to_word(rec_i[Slot].z[0]) : rec_i[Slot].acc[j];
     assign pick_r[j] = active ? rec_i[Slot].r[j][ScaleW-1:0] : '0;
   end
@@ -74,12 +79,14 @@ module mzd_chol_subst
 
           assign active = phase_i == phase_of(Op.issue);
           assign active_c = phase_i == phase_of(Op.issue + 1);
+          assign update_issue[lane][i][j] = active;
           assign pick_l[i][j] = active ? rec_i[Slot].l[i][j] : '0;
           assign pick_s[i][j] = active ? rec_i[Slot].s[j] : '0;
           assign pick_c[i][j] = !active_c ? '0 : Op.rhs ? l_to_word(
               rec_i[SlotC].z[i]
           ) : rec_i[SlotC].acc[i];
         end else begin : g_none
+          assign update_issue[lane][i][j] = 1'b0;
           assign pick_l[i][j] = '0;
           assign pick_s[i][j] = '0;
           assign pick_c[i][j] = '0;
@@ -125,6 +132,7 @@ module mzd_chol_subst
       logic active;
 
       assign active = (Op.lane == lane) && (phase_i == phase_of(Op.issue));
+      assign sigma_issue[lane][k] = active;
       assign pick_l[k] = active ? l_to_word(rec_i[Slot].l[Op.row][Op.col]) : '0;
       assign pick_s[k] = active ? rec_i[Slot].sigma[ScaleW-1:0] : '0;
     end
@@ -147,5 +155,23 @@ module mzd_chol_subst
         .result_o (sigma_o[lane])
     );
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_scale_once :
+  assert property (@(posedge clk_i) $onehot0(scale_issue));
+
+  for (genvar lane = 0; lane < SubstLanes; lane++) begin : g_upd_check
+    a_update_once :
+    assert property (@(posedge clk_i) $onehot0(update_issue[lane]));
+  end
+
+  for (genvar lane = 0; lane < SigmaLanes; lane++) begin : g_sigma_check
+    a_sigma_once :
+    assert property (@(posedge clk_i) $onehot0(sigma_issue[lane]));
+  end
+`endif
 
 endmodule
