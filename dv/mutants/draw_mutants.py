@@ -6,14 +6,18 @@
 
 Candidate lines are the statements of rtl/<unit>/ files that some operator in
 OPERATORS can change. A line is control when it names a state, valid, ready,
-count, pointer, credit, deficit, flag or enable signal, else datapath. Lines are
-drawn by shuf with a fixed random source, half from each class, spread over the
-units in turn. Rows already in the table are kept, so a later draw only adds.
+count, pointer, credit, deficit, flag or enable signal, else datapath, judged on
+the words of its names (slot_valid_q, OutSlot, tready). Lines are drawn by shuf
+with a fixed random source, half from each class, spread over the units in turn.
+Rows already in the table are kept, so a later draw only adds.
+
+With --unit the draw adds --rows rows for that unit alone, still half from each
+class, and --since limits the candidates to lines changed since a git revision.
 """
+import argparse
 import os
 import re
 import subprocess
-import sys
 
 UNITS = ["ingress", "sched", "prep", "order", "chol", "tree", "llr", "csr"]
 UNIT_DIRS = {"order": "engine", "chol": "engine", "tree": "engine"}
@@ -38,12 +42,19 @@ OPERATORS = [
     (r"!(?!=)", ""),
 ]
 
-CONTROL = re.compile(
-    r"state|valid|ready|count|ptr|pointer|credit|deficit|flag|enable|busy|"
-    r"full|empty|last|done|grant|turn|slot|fault|flush", re.IGNORECASE)
+CONTROL = ("state", "valid", "ready", "count", "ptr", "pointer", "credit", "deficit", "flag",
+           "enable", "busy", "full", "empty", "last", "done", "grant", "turn", "slot", "fault",
+           "flush")
 SKIP = re.compile(r"^\s*(//|`|assert|a_|input|output|localparam|parameter|typedef|"
                   r"module|endmodule|import|logic|wire|end|begin|else\s*$|case|"
                   r"unique|default|always|for\s*\(|if\s*\(!rst_ni\)|\)|\.)")
+
+
+def is_control(text):
+    """A word of some name starts with a control word, after at most one letter
+    of prefix as in tvalid. WordOne holds no 'done' and return no 'turn'."""
+    words = [word.lower() for word in re.findall(r"[A-Z]?[a-z]+|[A-Z]+(?![a-z])", text)]
+    return any(word.startswith(CONTROL) or word[1:].startswith(CONTROL) for word in words)
 
 
 def unit_files(unit):
@@ -56,9 +67,27 @@ def unit_files(unit):
     return [path for path in paths if "generated" not in open(path).read(400).lower()]
 
 
-def candidates(unit):
+def changed_lines(path, revision):
+    """Line numbers of path that differ from revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True,
+                            text=True, check=True)
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(hunk.group(1))
+        count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        numbers.update(range(first, first + count))
+    untracked = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"],
+                               capture_output=True).returncode != 0
+    if untracked:
+        with open(path) as handle:
+            numbers.update(range(1, len(handle.readlines()) + 1))
+    return numbers
+
+
+def candidates(unit, since=None):
     rows = []
     for path in unit_files(unit):
+        changed = changed_lines(path, since) if since else None
         in_assertions = False
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
@@ -69,6 +98,8 @@ def candidates(unit):
                     continue
                 if in_assertions or SKIP.match(text) or "rst_ni" in text:
                     continue
+                if changed is not None and number not in changed:
+                    continue
                 # operators of an assignment's right side only, outside bit selects
                 assign = re.match(r"^\s*(assign\s+)?[\w\[\]\.:'+\-\s]*?(<=|=)(?!=)", text)
                 start = assign.end() if assign else 0
@@ -77,7 +108,7 @@ def candidates(unit):
                     match = re.compile(pattern).search(masked, start)
                     if match:
                         new = text[:match.start()] + replacement + text[match.end():]
-                        kind = "control" if CONTROL.search(text) else "datapath"
+                        kind = "control" if is_control(text) else "datapath"
                         rows.append((path, number, text.rstrip("\n"), new.rstrip("\n"), kind))
                         break
     return rows
@@ -93,17 +124,25 @@ def shuffled(rows, seed_name):
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("total", nargs="?", type=int, default=30,
+                        help="table size to fill up to, over all units")
+    parser.add_argument("--unit", choices=UNITS, help="draw for this unit only")
+    parser.add_argument("--rows", type=int, default=4, help="rows to add with --unit")
+    parser.add_argument("--since", help="git revision, only lines changed since it")
+    args = parser.parse_args()
     table = os.path.join("dv", "mutants", "mutants.tsv")
-    total = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    units = [args.unit] if args.unit else UNITS
     existing = []
     if os.path.exists(table):
         with open(table) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#")]
     taken = {(row[2], row[3]) for row in existing}
+    total = len(existing) + args.rows if args.unit else args.total
     pools = {}
-    for unit in UNITS:
-        drawn = shuffled(candidates(unit), f"mzd-{unit}")
+    for unit in units:
+        drawn = shuffled(candidates(unit, args.since), f"mzd-{unit}")
         pools[unit] = {kind: [row for row in drawn if row[4] == kind]
                        for kind in ("control", "datapath")}
     rows = []
@@ -111,7 +150,7 @@ def main():
     turn = 0
     while len(existing) + len(rows) < total:
         progress = False
-        for unit in UNITS:
+        for unit in units:
             if len(existing) + len(rows) >= total:
                 break
             kind = kinds[turn % 2]
@@ -131,7 +170,7 @@ def main():
             handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy\n")
             handle.write("# of the RTL, never to the product, and run against the named test.\n")
             handle.write("# id\tunit\tfile\tline\tclass\told text\tnew text\ttest\n")
-        start = len(existing)
+        start = max([int(row[0][1:]) for row in existing] + [0])
         for offset, (unit, path, number, kind, old, new) in enumerate(rows):
             handle.write(f"m{start + offset + 1:02d}\t{unit}\t{path}\t{number}\t{kind}\t"
                          f"{old}\t{new}\t{UNIT_TESTS[unit]}\n")
