@@ -172,6 +172,12 @@ module mzd_chol_subst
     a_sigma_once :
     assert property (@(posedge clk_i) $onehot0(sigma_issue[lane]));
   end
+
+  // output scaling runs in the one slot after column 0, as the stage table says
+  for (genvar k = 0; k < SigmaOps; k++) begin : g_sigma_slot
+    a_sigma_slot :
+    assert property (@(posedge clk_i) slot_of(sigma_op(k).issue) == slot_of(SigmaStart));
+  end
 `endif
 
 endmodule
