@@ -505,31 +505,79 @@ info, perm, prior and flags.perm pass through unchanged.
 ------------
 
 A vector is accepted every 8 cycles, only at phase 0 of a free-running 3-bit
-phase counter. All 244 products of a vector run on 32 multipliers at fixed
-cycles of a static modulo schedule. The multipliers are listed in the
-following table.
+phase counter. Its data travels in a record of registers that moves one slot
+further at the end of every 8-cycle interval. The record holds the trailing
+matrix a and the right-hand side b, which the column stages update in place,
+then r, l, z, the substitution sums, s^ and the output factor. Each stage reads
+its operands from the record slot that holds the vector in that cycle and
+writes its results back into it, so no value needs its own delay chain.
+The RTL declares every field in every slot and leaves registers that no later
+stage reads to synthesis.
 
-======================  ======  ==========================  =======  ===============
-Lane                    Count   Operation                   Stages   Products/vector
-======================  ======  ==========================  =======  ===============
-Update                  19      c - a*b (26 x 26 bits)      2        140
-Scale                   12      a*r, variable shift         3        88
-Reciprocal square root  1       seed table, Newton step     3        8
-======================  ======  ==========================  =======  ===============
+The pipeline has one stage per pivot column, from level 7 down to level 0,
+followed by the forward substitution and the output scaling. Column q reads its
+pivot at cycle 1 + 8 (7 - q) after acceptance, which is 8 cycles after column
+q + 1 because the next pivot needs r, then l[q][q-1], then one update. The
+stages are listed in the following table, with cycles counted from acceptance.
 
-Each multiplier is split into two half-width partial products that are
-summed in the next stage, so no stage holds more than one multiply and one add.
-Every value produced by a lane is held in a register chain that moves one
-position at every slot boundary. The schedule reads each value from the
-position that belongs to its own vector, so values may live longer than 8
-cycles without being overwritten. The single reciprocal square root unit is
-shared by the eight levels, which are 9 cycles apart, so their pivots fall on
-eight different phases.
+=====================  ==================================================  ===========  ===============
+Stage                  Operations per vector                               Multipliers  Cycles
+=====================  ==================================================  ===========  ===============
+Input                  permutation, identity padding, 1/sigma normalized   0            0
+Column q (q = 7 .. 0)  pivot check and r_q, l[q][0..q] and z_q by scale,   see below    1 + 8(7-q)
+                       q(q+3)/2 updates of a and b                                      to 18 + 8(7-q)
+Forward substitution   8 scales (s^ = acc r), 28 updates of the row sums   5            63 to 100
+Output scaling         36 products factor = l * 1/sigma                    5            64 to 73
+Output register        flags, zeroing of flagged vectors                   0            101
+=====================  ==================================================  ===========  ===============
 
-The schedule, the chain depths and the seed table are constant tables written
-by ``rtl/engine/mzd_chol_gen.py`` into ``mzd_chol_sched_pkg.sv`` and
-``mzd_chol_rsqrt_rom.sv``. The latency from acceptance to the output register
-is 111 cycles.
+The multipliers of the column stages are listed in the following table. Every
+column stage has its own reciprocal square root unit.
+
+======  ===========  =========  ============  ==========
+Column  Scale lanes  Scale ops  Update lanes  Update ops
+======  ===========  =========  ============  ==========
+7       2            9          5             35
+6       1            8          4             27
+5       1            7          3             20
+4       1            6          2             14
+3       1            5          2             9
+2       1            4          1             5
+1       1            3          1             2
+0       1            2          0             0
+======  ===========  =========  ============  ==========
+
+The 244 products of a vector run on 45 multipliers, whose widths are given in
+the following table.
+
+======================  =====  ============  ==============================  ======
+Multiplier              Count  Operation     Width                           Stages
+======================  =====  ============  ==============================  ======
+Update lane             22     c - a*b       26 x 26, as 26 x 13 + 26 x 14   2
+Scale lane              15     a * r, shift  36 x 20, as 18 x 21 + 19 x 21   3
+Reciprocal square root  8      c1 - M c3     20 x 20 after the seed table    3
+======================  =====  ============  ==============================  ======
+
+A wide product is split into two partial products that are summed in the next
+stage, so no stage holds more than one multiply and one add. The update lane
+takes a and b in the cycle of issue and c one cycle later, and its result can be
+read two cycles after issue. Scale and reciprocal square root results can be
+read three cycles after issue. Every lane issues at most one operation per phase
+for a vector, so a lane serves one vector per phase.
+
+Within a column stage, the scale lane computes l[q][q-1] first, then z_q, the
+rest of the row and l[q][q] last. Update lane 0 updates the next pivot, then
+b[q-1] and row q-1 of a, one per cycle as the factor entries arrive, because
+the next column reads them first. The other updates start 9 cycles after the
+pivot, grouped by the later of their two factor entries, on the remaining lanes.
+Columns 4 and 2 put their last one or two updates back on lane 0 after its row.
+The forward substitution scales s^_j every 5 cycles, five being the scale and
+update latency and prime to 8, so its single scale lane never meets itself.
+Rows 1 and 7, 2 and 6, 3 and 5 share an update lane each, and row 4 has its
+own. The longer row of a pair waits one or two cycles in a few steps to keep
+clear of the phases of the shorter row.
+
+The latency from acceptance to the output register is 102 cycles.
 
 Downstream backpressure freezes the whole datapath. The stall is raised only
 when a finished vector meets a full output register, and it is computed from
@@ -537,6 +585,9 @@ registers alone, so ``vec_ready_i`` has no combinational path into the
 datapath. Two job slots hold the lower triangle of G and the normalized 1/sigma.
 The oldest slot is freed when the vector with ``info.last`` is accepted,
 because G is read only on acceptance.
+
+The seed table ``mzd_chol_rsqrt_rom.sv`` is the only generated file of the
+unit. It is written by ``rtl/engine/mzd_chol_rsqrt_rom_gen.py``.
 
 5.3 Formats
 -----------
@@ -559,6 +610,14 @@ subtract. The seed is centred so that the step error is symmetric, and the
 relative error of r is below 6.9e-6 (2^-17.1) over [1, 4). Scale results are
 rounded to nearest and saturated to their format. factor saturates at
 FactorW (Q11.12) and sol at SolW (Q7.16).
+
+The multiplier widths follow from these formats. An update lane multiplies two
+Q9.16 values in full (26 x 26 bits) and rounds once to Q15.20, and a scale lane
+multiplies the full Q15.20 word by the 20-bit mantissa of r or 1/sigma and
+rounds once to the output format. The reciprocal square root (2^-17.1) and the
+16 fractional bits of L are the terms behind rho = 2^-14 in Section 5.5. With
+these widths the worst error of every test of ``make test-unit-chol`` is at
+most 0.333 of its tolerance.
 
 5.4 Pivot Check
 ---------------
@@ -594,7 +653,10 @@ flags.pivot       exact when every pivot is farther than 2^-11 norm(G_p) + 2^-8 
 Numeric checks are made for kappa up to 2000. Rank-deficient matrices must be
 flagged. The tests and their results as run are listed in the following table.
 
-The worst errors are given in factor and sol LSBs.
+The worst errors are given in factor and sol LSBs. ``make test-unit-chol``
+prints the mean interval of ``interval`` and ``switch`` at the input and the
+output as FIGURE lines (8.0000 cycles per vector for both), and the number of
+cycles that ``stalls`` held a vector at the output (241).
 
 ============  =====================================================  =======  =======  ==========  ==================
 Test          Stimulus                                               Vectors  Flagged  Worst f/s   Result
@@ -607,6 +669,8 @@ floor_mid     random channels, floor 2.0                             146      27
 floor_high    random channels, floor 6.0                             168      84       1 / 2       pass
 backpressure  ready 45 %, input gaps, flags.perm every fifth job     126      0        2 / 4       pass, order kept
 interval      back-to-back vectors over 35 jobs                      96       0        2 / 19      pass, II 8 in, out
+switch        back to back, one vector per job, Nt 1 to 4 in turn    64       0        2 / 6       pass, II 8 in, out
+stalls        back-to-back inputs, output ready 35 %                 141      0        2 / 647     pass, order kept
 ============  =====================================================  =======  =======  ==========  ==================
 
 6. K-Best Search (mzd_tree)

@@ -47,7 +47,7 @@ NumPy, and for synthesis the OpenROAD flow with its ASAP7 platform in
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30). Rows m31 to m34 were drawn on the hand-written Cholesky. With m05, m13, m21 and m29 these eight Cholesky rows were run after the rewrite and are killed, m32 by an assertion added after it survived `unit:chol` |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz |
 
 The test command of continuous integration is `make test`, called from
@@ -60,7 +60,7 @@ The test command of continuous integration is `make test`, called from
 - One to four layers, one to 16 receive ports, QPSK to 256-QAM (Gray-coded, unit average energy), K from 1 to K_MAX per cell at run time.
 - MMSE ordering in real mode and complex per-layer mode with a stable sort, and reuse of a saved permutation with its validity check.
 - Per-tile Gram matrix, MMSE matrix by LDL solve and reciprocals by seed table and Newton steps, one tile every 111 cycles at Nr = 16.
-- Index-reversed 8x8 Cholesky with pivot floor and both substitutions, one vector every 8 cycles.
+- Index-reversed 8x8 Cholesky with pivot floor and both substitutions in a hand-written pipeline of eight column stages, a forward substitution stage and an output scaling stage on 45 multipliers, one vector every 8 cycles.
 - K-best search over eight level stages with the prior term, and max-log LLRs with clip, prior subtraction, de-permutation and 8-bit saturation.
 - Deficit weighted round robin over 32-vector quanta times a weight of 1 to 4, four context slots per cell, quarantine of faulted cells, flush that waits for all work of the cell.
 - 128-bit AXI4-Stream output with per-cell rings in a 16 KiB buffer and downstream credits, records carrying the modulation and Nt that produced them.
@@ -89,6 +89,7 @@ The targets are those of the requirements.
 | LLR sign agreement where the model's magnitude exceeds 1 | both sets above | 100 % of 11,546 and 17,459 bits | 99.5 % | `make test-top-accuracy_16qam`, `..._64qam` |
 | Agreement with exhaustive max-log MAP | 4x4 QPSK, 4 dB, 2,048 bits | 99.95 % | 99 % | `make test-top-accuracy_qpsk` |
 | Cholesky interval | back to back, job switches | 8 cycles per vector | 8 | `make test-unit-chol` |
+| Cholesky interval | back to back, a job switch at every vector | 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM, 256-QAM | 8, 8, 16 cycles | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111 cycles per tile | 128 | `make test-unit-prep` |
 
@@ -131,3 +132,4 @@ yet built or a weakness that a test or a reading found.
 - An engine read port takes about five cycles to deliver the first beat of a job. The steady-state check of `unit:ingress` starts 24 cycles after a request is accepted; that window was set after a first, shorter one failed.
 - The top-level testbench checks the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
+- mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
