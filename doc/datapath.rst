@@ -511,8 +511,8 @@ matrix a and the right-hand side b, which the column stages update in place,
 then r, l, z, the substitution sums, s^ and the output factor. Each stage reads
 its operands from the record slot that holds the vector in that cycle and
 writes its results back into it, so no value needs its own delay chain.
-The RTL declares every field in every slot and leaves registers that no later
-stage reads to synthesis.
+Every field is registered in every slot, including the slots after its last
+reader.
 
 The pipeline has one stage per pivot column, from level 7 down to level 0,
 followed by the forward substitution and the output scaling. Column q reads its

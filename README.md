@@ -103,7 +103,7 @@ placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
 |---|---|---|---|
 | mzd_prep | 201,851 | 23,961 | 895 |
 | mzd_order | 225,148 | 29,438 | 1,097 |
-| mzd_chol | 357,156 | 46,335 | 960 |
+| mzd_chol | 471,158 | 62,287 | 938 |
 | mzd_tree | 1,393,439 | 173,360 | 1,084 |
 | mzd_llr | 70,620 | 14,453 | 107 |
 | mzd_sched | 38,150 | 16,118 | 1,317 |
@@ -132,4 +132,5 @@ yet built or a weakness that a test or a reading found.
 - An engine read port takes about five cycles to deliver the first beat of a job. The steady-state check of `unit:ingress` starts 24 cycles after a request is accepted; that window was set after a first, shorter one failed.
 - The top-level testbench checks the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
+- mzd_chol is larger than the generated design it replaced (471,158 cells and 62,287 um2 against 357,156 and 46,335, `make synth SYNTH_TOP=mzd_chol`). Its vector record registers every field in all 13 slots, and synthesis keeps 45,811 flip-flops in the unit's top level, because a register that holds its own value between writes never looks unused. Masking each field to the slots between its first write and its last read is not done.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
