@@ -28,6 +28,9 @@ module mzd_llr #(
     output logic [mzd_pkg::OutAddrW:0] out_free_beats_o,
     output logic [NumCells-1:0] drain_busy_o,
     input logic [NumCells-1:0] out_flush_i,
+    input logic [NumCells-1:0] cell_enabled_i,
+    input logic [NumCells-1:0][mzd_pkg::OutAddrW-1:0] ring_base_i,
+    input logic [NumCells-1:0][mzd_pkg::RingSizeW-1:0] ring_size_i,
     output axis_req_t axis_req_o,
     input axis_rsp_t axis_rsp_i,
     input dcredit_req_t dcredit_req_i,
@@ -59,8 +62,6 @@ module mzd_llr #(
   logic [NumEngines-1:0]                                rec_job_last;
   logic [NumEngines-1:0]                                rec_pivot;
   logic [NumEngines-1:0]                                rec_perm;
-  logic [NumEngines-1:0][   OutAddrW-1:0]               rec_base;
-  logic [NumEngines-1:0][  RingSizeW-1:0]               rec_size;
   logic [NumEngines-1:0]                                rec_pop;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
@@ -80,25 +81,43 @@ module mzd_llr #(
         .rec_job_last_o(rec_job_last[e]),
         .rec_pivot_o   (rec_pivot[e]),
         .rec_perm_o    (rec_perm[e]),
-        .rec_base_o    (rec_base[e]),
-        .rec_size_o    (rec_size[e]),
         .rec_pop_i     (rec_pop[e])
     );
+  end
+
+  // ===========================================================================
+  // Partition and flush registers
+  // ===========================================================================
+
+  logic [NumCells-1:0][ OutAddrW-1:0] ring_base_q;
+  logic [NumCells-1:0][RingSizeW-1:0] ring_size_q;
+  logic [NumCells-1:0]                out_flush_q;
+
+  // The flush reaches the drain one cycle late to keep the input delay off the
+  // selection path. The drain cancels a record that it starts in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+      out_flush_q <= '0;
+    end else begin
+      ring_base_q <= ring_base_i;
+      ring_size_q <= ring_size_i;
+      out_flush_q <= out_flush_i;
+    end
   end
 
   // ===========================================================================
   // Output buffer
   // ===========================================================================
 
-  logic [NumCells-1:0][ OutAddrW-1:0] ring_base;
-  logic [NumCells-1:0][RingSizeW-1:0] ring_size;
-  logic [   Banks-1:0]                urgent;
-  logic                               stream_valid;
-  logic [OutAddrW-1:0]                stream_addr;
-  logic [OutBeatW-1:0]                stream_rdata;
-  logic                               peek_valid;
-  logic [OutAddrW-1:0]                peek_addr;
-  logic [OutBeatW-1:0]                peek_rdata;
+  logic [   Banks-1:0] urgent;
+  logic                stream_valid;
+  logic [OutAddrW-1:0] stream_addr;
+  logic [OutBeatW-1:0] stream_rdata;
+  logic                peek_valid;
+  logic [OutAddrW-1:0] peek_addr;
+  logic [OutBeatW-1:0] peek_rdata;
 
   mzd_llr_buffer #(
       .Cfg(Cfg)
@@ -113,14 +132,10 @@ module mzd_llr #(
       .rec_job_last_i(rec_job_last),
       .rec_pivot_i   (rec_pivot),
       .rec_perm_i    (rec_perm),
-      .rec_base_i    (rec_base),
-      .rec_size_i    (rec_size),
       .rec_pop_o     (rec_pop),
       .job_done_o    (job_done_o),
       .ev_pivot_o    (ev_pivot_o),
       .ev_perm_o     (ev_perm_o),
-      .ring_base_o   (ring_base),
-      .ring_size_o   (ring_size),
       .urgent_o      (urgent),
       .stream_valid_i(stream_valid),
       .stream_addr_i (stream_addr),
@@ -143,8 +158,8 @@ module mzd_llr #(
   ) u_drain (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .ring_base_i         (ring_base),
-      .ring_size_i         (ring_size),
+      .ring_base_i         (ring_base_q),
+      .ring_size_i         (ring_size_q),
       .urgent_i            (urgent),
       .stream_valid_o      (stream_valid),
       .stream_addr_o       (stream_addr),
@@ -159,7 +174,7 @@ module mzd_llr #(
       .out_free_cell_o     (out_free_cell_o),
       .out_free_beats_o    (out_free_beats_o),
       .drain_busy_o        (drain_busy_o),
-      .out_flush_i         (out_flush_i),
+      .out_flush_i         (out_flush_q),
       .axis_req_o          (axis_req_o),
       .axis_rsp_i          (axis_rsp_i),
       .dcredit_req_i       (dcredit_req_i),
@@ -171,5 +186,23 @@ module mzd_llr #(
       .ev_dcredit_ovf_o    (ev_dcredit_ovf_o),
       .ev_served_o         (ev_served_o)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NumCells; c++) begin : g_assert_cell
+    a_ring_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cell_enabled_i[c] |-> $stable(
+        ring_base_i[c]
+    ) && $stable(
+        ring_size_i[c]
+    ));
+
+    a_flush_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_flush_i[c] |-> !drain_busy_o[c] && !(commit_valid_i && commit_cell_i == CellW'(c)));
+  end
+`endif
 
 endmodule

@@ -19,14 +19,10 @@ module mzd_llr_buffer #(
     input logic [NumEngines-1:0] rec_job_last_i,
     input logic [NumEngines-1:0] rec_pivot_i,
     input logic [NumEngines-1:0] rec_perm_i,
-    input logic [NumEngines-1:0][mzd_pkg::OutAddrW-1:0] rec_base_i,
-    input logic [NumEngines-1:0][mzd_pkg::RingSizeW-1:0] rec_size_i,
     output logic [NumEngines-1:0] rec_pop_o,
     output logic [NumEngines-1:0] job_done_o,
     output logic [NumCells-1:0] ev_pivot_o,
     output logic [NumCells-1:0] ev_perm_o,
-    output logic [NumCells-1:0][mzd_pkg::OutAddrW-1:0] ring_base_o,
-    output logic [NumCells-1:0][mzd_pkg::RingSizeW-1:0] ring_size_o,
     output logic [Banks-1:0] urgent_o,
     input logic stream_valid_i,
     input logic [mzd_pkg::OutAddrW-1:0] stream_addr_i,
@@ -202,22 +198,16 @@ module mzd_llr_buffer #(
   // Completion events
   // ===========================================================================
 
-  logic [NumEngines-1:0]                job_done_q;
-  logic [  NumCells-1:0][   EventW-1:0] pivot_pending_q;
-  logic [  NumCells-1:0][   EventW-1:0] perm_pending_q;
-  logic [  NumCells-1:0][ OutAddrW-1:0] ring_base_q;
-  logic [  NumCells-1:0][RingSizeW-1:0] ring_size_q;
+  logic [NumEngines-1:0]             job_done_q;
+  logic [  NumCells-1:0][EventW-1:0] pivot_pending_q;
+  logic [  NumCells-1:0][EventW-1:0] perm_pending_q;
 
-  logic [  NumCells-1:0][   EventW-1:0] pivot_pending;
-  logic [  NumCells-1:0][   EventW-1:0] perm_pending;
-  logic [  NumCells-1:0][ OutAddrW-1:0] ring_base;
-  logic [  NumCells-1:0][RingSizeW-1:0] ring_size;
+  logic [  NumCells-1:0][EventW-1:0] pivot_pending;
+  logic [  NumCells-1:0][EventW-1:0] perm_pending;
 
   // two engines can finish flagged records of one cell together, so events
   // are counted and let out one per cycle
   always_comb begin
-    ring_base = ring_base_q;
-    ring_size = ring_size_q;
     for (int c = 0; c < NumCells; c++) begin
       pivot_pending[c] = pivot_pending_q[c] - EventW'(pivot_pending_q[c] != '0);
       perm_pending[c]  = perm_pending_q[c] - EventW'(perm_pending_q[c] != '0);
@@ -225,8 +215,6 @@ module mzd_llr_buffer #(
         if (rec_pop_o[e] && (rec_cell_i[e] == CellW'(c))) begin
           pivot_pending[c] = pivot_pending[c] + EventW'(rec_pivot_i[e]);
           perm_pending[c]  = perm_pending[c] + EventW'(rec_perm_i[e]);
-          ring_base[c]     = rec_base_i[e];
-          ring_size[c]     = rec_size_i[e];
         end
       end
     end
@@ -237,20 +225,14 @@ module mzd_llr_buffer #(
       job_done_q      <= '0;
       pivot_pending_q <= '0;
       perm_pending_q  <= '0;
-      ring_base_q     <= '0;
-      ring_size_q     <= '0;
     end else begin
       job_done_q      <= rec_pop_o & rec_job_last_i;
       pivot_pending_q <= pivot_pending;
       perm_pending_q  <= perm_pending;
-      ring_base_q     <= ring_base;
-      ring_size_q     <= ring_size;
     end
   end
 
-  assign job_done_o  = job_done_q;
-  assign ring_base_o = ring_base_q;
-  assign ring_size_o = ring_size_q;
+  assign job_done_o = job_done_q;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_event
     assign ev_pivot_o[c] = (pivot_pending_q[c] != '0);

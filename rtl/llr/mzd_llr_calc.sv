@@ -20,8 +20,6 @@ module mzd_llr_calc #(
     output logic                                                                     rec_job_last_o,
     output logic                                                                     rec_pivot_o,
     output logic                                                                     rec_perm_o,
-    output logic                   [   mzd_pkg::OutAddrW-1:0]                        rec_base_o,
-    output logic                   [  mzd_pkg::RingSizeW-1:0]                        rec_size_o,
     input  logic                                                                     rec_pop_i
 );
 
@@ -80,8 +78,6 @@ module mzd_llr_calc #(
     logic                                 job_last;
     logic                                 pivot;
     logic                                 perm;
-    logic [OutAddrW-1:0]                  base;
-    logic [RingSizeW-1:0]                 size;
   } record_t;
 
   // Gray label of a PAM level, label bit 0 (MSB) in bit 0
@@ -448,8 +444,6 @@ module mzd_llr_calc #(
     rec_in.job_last = info.last;
     rec_in.pivot    = meta_q.vec.flags.pivot;
     rec_in.perm     = meta_q.vec.flags.perm;
-    rec_in.base     = info.out_base;
-    rec_in.size     = info.out_size;
   end
 
   assign push = c2_go_q;
@@ -481,8 +475,6 @@ module mzd_llr_calc #(
   assign rec_job_last_o = rec_out.job_last;
   assign rec_pivot_o    = rec_out.pivot;
   assign rec_perm_o     = rec_out.perm;
-  assign rec_base_o     = rec_out.base;
-  assign rec_size_o     = rec_out.size;
 
   // fields the LLR rule does not use
   logic unused_fields;

@@ -155,9 +155,23 @@ module mzd_llr_drain #(
   logic [    CellW-1:0] stream_cell;
   logic [RecBeatsW-1:0] stream_len;
 
+  // flush against a record started in the flush cycle
+  logic [ NumCells-1:0] refund;
+  logic [ NumCells-1:0] halt;
+  logic                 cancel_beat;
+  logic                 cancel_record;
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_cancel
+    assign refund[c] = out_flush_i[c] && st_valid_q && (st_cell_q == CellW'(c));
+    assign halt[c]   = out_flush_i[c] && cur_active_q && (cur_cell_q == CellW'(c));
+  end
+
+  assign cancel_beat = |refund;
+  assign cancel_record = |halt;
+
   assign space = ({1'b0, out_count} + (OutCountW + 1)'(st_valid_q)) <
       (OutCountW + 1)'(OutDepthBeats);
-  assign cont = cur_active_q && space;
+  assign cont = cur_active_q && space && !cancel_record;
 
   // round robin over cells, one record per turn
   always_comb begin
@@ -275,6 +289,9 @@ module mzd_llr_drain #(
       // records between selection and their last beat
       busy_next[c] = busy_q[c] + BusyW'(consume[c]) -
           BusyW'(pop_last && (head.cell_id == CellW'(c)));
+      if (out_flush_i[c]) begin
+        busy_next[c] = '0;
+      end
 
       // downstream credits: load, then consume, then add with saturation
       credit_base = credit_q[c];
@@ -287,6 +304,11 @@ module mzd_llr_drain #(
       credit_sum = {1'b0, credit_base};
       if (dcredit_fire && (dcredit_req_i.cell_id == DestW'(c))) begin
         credit_sum = credit_sum + (DcreditW + 1)'(dcredit_req_i.beats);
+      end
+
+      // a cancelled record returns its credits unless the count is loaded
+      if (refund[c] && !(dcredit_load_valid_i && (dcredit_load_cell_i == CellW'(c)))) begin
+        credit_sum = credit_sum + (DcreditW + 1)'(st_len_q);
       end
       credit_ovf[c]  = credit_sum[DcreditW];
       credit_next[c] = credit_sum[DcreditW] ? '1 : credit_sum[DcreditW-1:0];
@@ -351,7 +373,9 @@ module mzd_llr_drain #(
         rr_q <= sel_cell;
       end
 
-      if (cont) begin
+      if (cancel_record) begin
+        cur_active_q <= 1'b0;
+      end else if (cont) begin
         cur_left_q   <= cur_left_q - 1'b1;
         cur_active_q <= (cur_left_q != RecBeatsW'(1));
       end else if (sel_valid && (sel_len != RecBeatsW'(1))) begin
@@ -393,6 +417,7 @@ module mzd_llr_drain #(
   // ===========================================================================
 
   out_beat_t                 st_beat;
+  logic                      push_valid;
   logic                      push_ready;
   logic                      head_valid;
   logic                      out_free_valid_q;
@@ -407,6 +432,8 @@ module mzd_llr_drain #(
           beats: st_len_q
       };
 
+  assign push_valid = st_valid_q && !cancel_beat;
+
   mzd_fifo #(
       .data_t(out_beat_t),
       .Depth (OutDepthBeats)
@@ -414,7 +441,7 @@ module mzd_llr_drain #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (st_valid_q),
+      .in_valid_i (push_valid),
       .in_data_i  (st_beat),
       .in_ready_o (push_ready),
       .out_valid_o(head_valid),
@@ -514,9 +541,11 @@ module mzd_llr_drain #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         committed_q[c] <= CommitW'(OutDepth) && committed_q[c] <= ring_size_i[c]);
 
+    // only a record selected in the cycle before the flush can be under way
     a_flush_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_flush_i[c] |-> busy_q[c] == '0 && !(commit_valid_i && commit_cell_i == CellW'(c)));
+        out_flush_i[c] |-> busy_q[c] == BusyW'(refund[c])
+        && !(commit_valid_i && commit_cell_i == CellW'(c)));
 
     a_busy_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -135,6 +135,8 @@ module mzd_top
   logic [OutAddrW:0] out_free_beats;
   logic [NumCells-1:0] drain_busy;
   logic [NumCells-1:0] out_flush;
+  logic [NumCells-1:0][OutAddrW-1:0] out_ring_base;
+  logic [NumCells-1:0][RingSizeW-1:0] out_ring_size;
 
   // downstream credit registers
   logic dcredit_load_valid;
@@ -344,6 +346,11 @@ module mzd_top
   // Soft output and drain
   // ===========================================================================
 
+  for (genvar c = 0; c < NumCells; c++) begin : g_out_ring
+    assign out_ring_base[c] = cell_cfg[c].out_base;
+    assign out_ring_size[c] = cell_cfg[c].out_size;
+  end
+
   mzd_llr #(
       .Cfg          (Cfg),
       .axis_req_t   (axis_out_req_t),
@@ -365,6 +372,9 @@ module mzd_top
       .out_free_beats_o    (out_free_beats),
       .drain_busy_o        (drain_busy),
       .out_flush_i         (out_flush),
+      .cell_enabled_i      (cell_enabled),
+      .ring_base_i         (out_ring_base),
+      .ring_size_i         (out_ring_size),
       .axis_req_o          (out_req_o),
       .axis_rsp_i          (out_rsp_i),
       .dcredit_req_i       (dcredit_req_i),
@@ -397,8 +407,9 @@ module mzd_top
 
   // the first edge of a reset that starts at time zero still sees the power-up state
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_n && $past(!rst_n) |-> !in_rsp_o.tready
-      && !out_req_o.tvalid && !credit_req_o.valid && !dcredit_rsp_o.ready);
+  assert property (@(posedge clk_i) !rst_n && $past(
+      !rst_n
+  ) |-> !in_rsp_o.tready && !out_req_o.tvalid && !credit_req_o.valid && !dcredit_rsp_o.ready);
 
   a_states_known :
   assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(cell_state));
