@@ -7,8 +7,8 @@ rtl/prep/mzd_prep_pkg.sv
 rtl/common/mzd_fifo.sv
 rtl/common/mzd_ram_sp.sv
 rtl/common/mzd_rst_sync.sv
+rtl/common/mzd_rr_arb.sv
 rtl/csr/mzd_csr.sv
-rtl/ingress/mzd_ingress_rr.sv
 rtl/ingress/mzd_ingress_hdr_decode.sv
 rtl/ingress/mzd_ingress_header.sv
 rtl/ingress/mzd_ingress_cell.sv
@@ -16,7 +16,6 @@ rtl/ingress/mzd_ingress_credit.sv
 rtl/ingress/mzd_ingress_banks.sv
 rtl/ingress/mzd_ingress_rdport.sv
 rtl/ingress/mzd_ingress.sv
-rtl/sched/mzd_sched_rr.sv
 rtl/sched/mzd_sched_ctx_ram.sv
 rtl/sched/mzd_sched_slots.sv
 rtl/sched/mzd_sched_dwrr.sv

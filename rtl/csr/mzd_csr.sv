@@ -81,7 +81,7 @@ module mzd_csr
   localparam int unsigned StatusW = 6;
 
   localparam int unsigned IrqW = CellsLimit + 1;
-  localparam int unsigned CellIdxW = (NumCells > 1) ? $clog2(NumCells) : 1;
+  localparam int unsigned CellIdxW = mzd_pkg::mzd_cell_idx_w(Cfg.num_cells);
   localparam int unsigned CounterW = 32;
   localparam int unsigned EventsW = 3;
 

@@ -51,6 +51,8 @@ module mzd_ingress_banks #(
     logic [BankAddrW-1:0] read_addr;
     logic [PortW-1:0] read_port;
     logic read_tag;
+    logic unused_read_valid;
+    logic [PortW-1:0] unused_read_index;
 
     assign write_hit = wr_valid_i && (wr_addr_i[BankSelW-1:0] == BankSelW'(b));
 
@@ -60,14 +62,16 @@ module mzd_ingress_banks #(
       end
     end
 
-    mzd_ingress_rr #(
+    mzd_rr_arb #(
         .Width(NumPorts)
     ) u_rr (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (write_hit ? '0 : bank_reads),
         .advance_i(1'b1),
-        .grant_o  (grant[b])
+        .valid_o  (unused_read_valid),
+        .grant_o  (grant[b]),
+        .index_o  (unused_read_index)
     );
 
     always_comb begin

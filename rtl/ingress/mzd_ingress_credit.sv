@@ -34,6 +34,8 @@ module mzd_ingress_credit #(
   logic slot_free;
   logic [NumCells-1:0] candidates;
   logic [NumCells-1:0] pick;
+  logic unused_pick_valid;
+  logic [CellIdxW-1:0] unused_pick_index;
   logic [CellIdxW-1:0] pick_cell;
   logic [CreditW-1:0] pick_beats;
   logic pick_init;
@@ -48,14 +50,16 @@ module mzd_ingress_credit #(
   // a cell that is being emptied this cycle is skipped so its stale total is never sent
   assign candidates = pend_valid_i & ~cancel_i;
 
-  mzd_ingress_rr #(
+  mzd_rr_arb #(
       .Width(NumCells)
   ) u_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (candidates),
       .advance_i(slot_free),
-      .grant_o  (pick)
+      .valid_o  (unused_pick_valid),
+      .grant_o  (pick),
+      .index_o  (unused_pick_index)
   );
 
   always_comb begin

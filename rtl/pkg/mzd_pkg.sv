@@ -326,6 +326,11 @@ package mzd_pkg;
   // Helpers
   // ===========================================================================
 
+  // width of a cell index narrowed to the cells of the build
+  function automatic int unsigned mzd_cell_idx_w(input int unsigned num_cells);
+    return (num_cells > 1) ? $clog2(num_cells) : 1;
+  endfunction
+
   // engine interval in cycles per vector
   function automatic int unsigned mzd_interval(input logic [KW-1:0] k,
                                                input logic [BitsAxisW-1:0] bits_axis_m1);

@@ -40,7 +40,7 @@ module mzd_prep
   // ---------------------------------------------------------------------------
   // Constants and types
   // ---------------------------------------------------------------------------
-  localparam int unsigned CellIdxW = (NumCells > 1) ? $clog2(NumCells) : 1;
+  localparam int unsigned CellIdxW = mzd_pkg::mzd_cell_idx_w(Cfg.num_cells);
   localparam int unsigned ChanBeats = HdrBeatsMax - 1;
   localparam int unsigned BeatIdxW = $clog2(HdrBeatsMax);
   localparam int unsigned InFlightW = 2;

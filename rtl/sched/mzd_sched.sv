@@ -9,7 +9,7 @@ module mzd_sched
     localparam int unsigned       NumCells   = Cfg.num_cells,
     localparam int unsigned       NumEngines = Cfg.num_engines,
     localparam int unsigned       EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1,
-    localparam int unsigned       CellIdxW   = (NumCells > 1) ? $clog2(NumCells) : 1
+    localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells)
 ) (
     input  logic                                             clk_i,
     // verilator lint_off SYNCASYNCNET

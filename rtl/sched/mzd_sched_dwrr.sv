@@ -9,7 +9,7 @@ module mzd_sched_dwrr
     localparam int unsigned       NumCells   = Cfg.num_cells,
     localparam int unsigned       NumEngines = Cfg.num_engines,
     localparam int unsigned       EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1,
-    localparam int unsigned       CellIdxW   = (NumCells > 1) ? $clog2(NumCells) : 1,
+    localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells),
     localparam int unsigned       RelBeatsW  = InAddrW + 1,
     localparam int unsigned       RecBeatsW  = OutAddrW + 1,
     localparam int unsigned       DeficitW   = 8
@@ -136,6 +136,7 @@ module mzd_sched_dwrr
   logic           [    NumCells-1:0]                candidate;
   logic                                             candidate_valid;
   logic           [    CellIdxW-1:0]                candidate_pick;
+  logic           [    NumCells-1:0]                unused_candidate_grant;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
@@ -143,13 +144,17 @@ module mzd_sched_dwrr
     end
   end
 
-  mzd_sched_rr #(
+  // the arbiter keeps its own copy of turn_cell_q, taken in TurnIdle
+  mzd_rr_arb #(
       .Width(NumCells)
   ) u_turn_rr (
-      .req_i  (candidate),
-      .last_i (turn_cell_q),
-      .valid_o(candidate_valid),
-      .pick_o (candidate_pick)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (candidate),
+      .advance_i(turn_state_q == TurnIdle),
+      .valid_o  (candidate_valid),
+      .grant_o  (unused_candidate_grant),
+      .index_o  (candidate_pick)
   );
 
 

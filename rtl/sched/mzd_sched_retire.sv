@@ -9,7 +9,7 @@ module mzd_sched_retire
     localparam int unsigned       NumCells   = Cfg.num_cells,
     localparam int unsigned       NumEngines = Cfg.num_engines,
     localparam int unsigned       EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1,
-    localparam int unsigned       CellIdxW   = (NumCells > 1) ? $clog2(NumCells) : 1,
+    localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells),
     localparam int unsigned       RelBeatsW  = InAddrW + 1,
     localparam int unsigned       RecBeatsW  = OutAddrW + 1
 ) (
@@ -140,8 +140,8 @@ module mzd_sched_retire
   logic                commit_any;
   logic [CellIdxW-1:0] release_pick;
   logic [CellIdxW-1:0] commit_pick;
-  logic [CellIdxW-1:0] release_last_q;
-  logic [CellIdxW-1:0] commit_last_q;
+  logic [NumCells-1:0] unused_release_grant;
+  logic [NumCells-1:0] unused_commit_grant;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
@@ -152,22 +152,28 @@ module mzd_sched_retire
     end
   end
 
-  mzd_sched_rr #(
+  mzd_rr_arb #(
       .Width(NumCells)
   ) u_release_rr (
-      .req_i  (release_want),
-      .last_i (release_last_q),
-      .valid_o(release_any),
-      .pick_o (release_pick)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (release_want),
+      .advance_i(1'b1),
+      .valid_o  (release_any),
+      .grant_o  (unused_release_grant),
+      .index_o  (release_pick)
   );
 
-  mzd_sched_rr #(
+  mzd_rr_arb #(
       .Width(NumCells)
   ) u_commit_rr (
-      .req_i  (commit_want),
-      .last_i (commit_last_q),
-      .valid_o(commit_any),
-      .pick_o (commit_pick)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (commit_want),
+      .advance_i(1'b1),
+      .valid_o  (commit_any),
+      .grant_o  (unused_commit_grant),
+      .index_o  (commit_pick)
   );
 
   // ===========================================================================
@@ -249,23 +255,19 @@ module mzd_sched_retire
       release_valid_o <= 1'b0;
       release_cell_o  <= '0;
       release_beats_o <= '0;
-      release_last_q  <= '0;
       commit_valid_o  <= 1'b0;
       commit_cell_o   <= '0;
       commit_beats_o  <= '0;
-      commit_last_q   <= '0;
     end else begin
       release_valid_o <= release_any;
       commit_valid_o  <= commit_any;
       if (release_any) begin
         release_cell_o  <= CellW'(release_pick);
         release_beats_o <= release_beats_q[release_pick][head_q[release_pick]];
-        release_last_q  <= release_pick;
       end
       if (commit_any) begin
         commit_cell_o  <= CellW'(commit_pick);
         commit_beats_o <= rec_beats_q[commit_pick][head_q[commit_pick]];
-        commit_last_q  <= commit_pick;
       end
     end
   end

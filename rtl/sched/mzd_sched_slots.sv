@@ -7,7 +7,7 @@ module mzd_sched_slots
 #(
     parameter  mzd_pkg::mzd_cfg_t Cfg        = mzd_pkg::MzdCfgDefault,
     localparam int unsigned       NumCells   = Cfg.num_cells,
-    localparam int unsigned       CellIdxW   = (NumCells > 1) ? $clog2(NumCells) : 1,
+    localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells),
     localparam int unsigned       StreamCntW = 4
 ) (
     input  logic                                         clk_i,

@@ -9,7 +9,7 @@ module mzd_sched_stream
     localparam int unsigned       NumCells   = Cfg.num_cells,
     localparam int unsigned       NumEngines = Cfg.num_engines,
     localparam int unsigned       EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1,
-    localparam int unsigned       CellIdxW   = (NumCells > 1) ? $clog2(NumCells) : 1
+    localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells)
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -64,7 +64,7 @@ module mzd_sched_stream
 
   logic                                       read_any;
   logic    [ EngineIdxW-1:0]                  read_pick;
-  logic    [ EngineIdxW-1:0]                  read_last_q;
+  logic    [ NumEngines-1:0]                  unused_read_grant;
   logic                                       read_grant;
   logic                                       write_grant;
   logic                                       write_keep;
@@ -135,13 +135,16 @@ module mzd_sched_stream
     assign head_pop[e] = read_grant && read_pick == EngineIdxW'(e) && word_q[e] == LastWord;
   end
 
-  mzd_sched_rr #(
+  mzd_rr_arb #(
       .Width(NumEngines)
   ) u_read_rr (
-      .req_i  (read_want),
-      .last_i (read_last_q),
-      .valid_o(read_any),
-      .pick_o (read_pick)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (read_want),
+      .advance_i(!write_grant),
+      .valid_o  (read_any),
+      .grant_o  (unused_read_grant),
+      .index_o  (read_pick)
   );
 
   // ===========================================================================
@@ -174,7 +177,6 @@ module mzd_sched_stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_turn_q  <= 1'b0;
-      read_last_q  <= '0;
       word_q       <= '0;
       ram_valid_q  <= 1'b0;
       ram_engine_q <= '0;
@@ -186,7 +188,6 @@ module mzd_sched_stream
 
       ram_valid_q <= read_grant;
       if (read_grant) begin
-        read_last_q       <= read_pick;
         ram_engine_q      <= read_pick;
         ram_word_q        <= word_q[read_pick];
         word_q[read_pick] <= (word_q[read_pick] == LastWord) ? '0 : word_q[read_pick] + 1'b1;

@@ -7,7 +7,7 @@ BUILD ?= build/unit/ingress
 INGRESS_RTL := rtl/pkg/mzd_pkg.sv \
                rtl/common/mzd_fifo.sv \
                rtl/common/mzd_ram_sp.sv \
-               rtl/ingress/mzd_ingress_rr.sv \
+               rtl/common/mzd_rr_arb.sv \
                rtl/ingress/mzd_ingress_hdr_decode.sv \
                rtl/ingress/mzd_ingress_cell.sv \
                rtl/ingress/mzd_ingress_credit.sv \

@@ -7,7 +7,7 @@ BUILD ?= build/unit/sched
 SCHED_RTL := rtl/pkg/mzd_pkg.sv \
              rtl/common/mzd_fifo.sv \
              rtl/common/mzd_ram_sp.sv \
-             rtl/sched/mzd_sched_rr.sv \
+             rtl/common/mzd_rr_arb.sv \
              rtl/sched/mzd_sched_ctx_ram.sv \
              rtl/sched/mzd_sched_slots.sv \
              rtl/sched/mzd_sched_dwrr.sv \
