@@ -18,8 +18,11 @@ module tb_mzd_ingress;
   localparam int SeedDefault = 32'h1d2c_3b4a;
   localparam int JobsPerEngine = 3;
   localparam int CycleLimit = 400000;
-  // a job accepted this long ago has had its prefetch filled at the highest engine rate
-  localparam int SteadyCycles = 24;
+
+  // engine read port timing: request to first beat, and read issue to beat
+  localparam int FirstBeatCycles = 5;
+  localparam int IssueToBeatCycles = 3;
+  localparam int WaitLogDepth = 256;
 
   // cell rings used by the test, the rest stay disabled
   localparam int RingBase[4] = '{0, 300, 500, 700};
@@ -171,6 +174,7 @@ module tb_mzd_ingress;
     int beats;
     int release_beats;
     int accept_cycle;
+    bit idle_start;
     bit done;
   } job_t;
 
@@ -240,8 +244,19 @@ module tb_mzd_ingress;
   int beats_read[NumEngines];
   int credit_msgs;
   int bank_waits;
-  int bubbles;
-  int start_bubbles;
+
+  // read port timing check, engines ready in every cycle
+  bit timing_check;
+  int wait_total[NumEngines];
+  int wait_log[NumEngines][WaitLogDepth];
+  int last_beat_cycle[NumEngines];
+  int idle_starts;
+  int idle_starts_waited;
+  int latency_max;
+  int joined_starts;
+  int late_starts;
+  int beats_timed;
+  int gaps_from_waits;
   int max_pending_hdr;
 
   // checks
@@ -468,6 +483,47 @@ module tb_mzd_ingress;
     drive();
   endtask
 
+  // refused bank requests of a port in cycles first to last
+  function automatic int waits_between(int e, int first, int last);
+    if (last < first) return 0;
+    return wait_log[e][last%WaitLogDepth] - wait_log[e][(first-1)%WaitLogDepth];
+  endfunction
+
+  // With the engine taking every beat at once, a beat leaves the port three
+  // cycles after its read is granted. A request accepted by an idle port gets
+  // its first read issued two cycles later, and every refused cycle delays it.
+  function automatic void check_beat_timing(int e, job_t j, bit first);
+    int expect_cycle;
+    if (first && j.idle_start) begin
+      expect_cycle = j.accept_cycle + FirstBeatCycles +
+          waits_between(e, j.accept_cycle + 2, cycle - IssueToBeatCycles - 1);
+      idle_starts++;
+      if (expect_cycle != j.accept_cycle + FirstBeatCycles) idle_starts_waited++;
+      if (cycle - j.accept_cycle > latency_max) latency_max = cycle - j.accept_cycle;
+    end else if (first && j.accept_cycle > last_beat_cycle[e] - IssueToBeatCycles - 1) begin
+      late_starts++;
+      return;
+    end else begin
+      expect_cycle = last_beat_cycle[e] + 1 + waits_between(
+          e, last_beat_cycle[e] - IssueToBeatCycles + 1, cycle - IssueToBeatCycles - 1);
+      if (first) joined_starts++;
+      gaps_from_waits += expect_cycle - last_beat_cycle[e] - 1;
+    end
+    if (cycle - j.accept_cycle > WaitLogDepth / 2) begin
+      fail($sformatf("engine %0d beat %0d cycles after its request", e, cycle - j.accept_cycle));
+    end else if (cycle != expect_cycle) begin
+      fail($sformatf(
+           "engine %0d %s beat in cycle %0d, expected %0d (request in %0d)",
+           e,
+           first ? "first" : "next",
+           cycle,
+           expect_cycle,
+           j.accept_cycle
+           ));
+    end
+    beats_timed++;
+  endfunction
+
   function automatic void sample ();
     // input stream
     if (axis_sent_q && !axis_rsp.tready) fail("TREADY low outside reset");
@@ -589,17 +645,18 @@ module tb_mzd_ingress;
       end
     end
 
+    // cycles in which an engine port asked for a bank and was refused
+    for (int e = 0; e < NumEngines; e++) begin
+      wait_total[e] += int'(dut.port_rd_valid[e] && !dut.port_rd_grant[e]);
+      wait_log[e][cycle%WaitLogDepth] = wait_total[e];
+    end
+
     // engine requests and beats
     for (int e = 0; e < NumEngines; e++) begin
-      if (rd_beat_ready[e] && !rd_beat_valid[e] && eng_q[e].size() > 0) begin
-        if (cycle - jobs[eng_q[e][0]].accept_cycle >= SteadyCycles) begin
-          bubbles++;
-        end else begin
-          start_bubbles++;
-        end
-      end
+      if (timing_check && !rd_beat_ready[e]) fail($sformatf("engine %0d not ready", e));
       if (rd_req_valid[e] && rd_req_ready[e]) begin
         jobs[eng_req_job[e]].accept_cycle = cycle;
+        jobs[eng_req_job[e]].idle_start   = (eng_q[e].size() == 0);
         eng_q[e].push_back(eng_req_job[e]);
         eng_req_pending[e] = 1'b0;
       end
@@ -617,6 +674,8 @@ module tb_mzd_ingress;
             fail($sformatf("engine %0d cell %0d offset %0d data mismatch", e, j.cell_id, off));
           end
           if (rd_done[e] != last) fail($sformatf("engine %0d done flag %0d", e, rd_done[e]));
+          if (timing_check) check_beat_timing(e, j, eng_beat[e] == 0);
+          last_beat_cycle[e] = cycle;
           beats_read[e]++;
           eng_beat[e]++;
           if (last) begin
@@ -908,6 +967,19 @@ module tb_mzd_ingress;
     failed_tests = 0;
     cycle = 0;
     eng_ready_pct = 80;
+    timing_check = 1'b0;
+    idle_starts = 0;
+    idle_starts_waited = 0;
+    latency_max = 0;
+    joined_starts = 0;
+    late_starts = 0;
+    beats_timed = 0;
+    gaps_from_waits = 0;
+    for (int e = 0; e < NumEngines; e++) begin
+      wait_total[e] = 0;
+      last_beat_cycle[e] = 0;
+      for (int i = 0; i < WaitLogDepth; i++) wait_log[e][i] = 0;
+    end
     prep_state = 0;
     rel_rr = 0;
     axis_sent_q = 1'b0;
@@ -1057,18 +1129,26 @@ module tb_mzd_ingress;
     // engines at their highest rate with prep and the input stream busy
     begin_test();
     snapshot_events(snap);
-    eng_ready_pct = -1;
-    bubbles = 0;
-    start_bubbles = 0;
+    eng_ready_pct = 100;
+    repeat (2) step();
+    timing_check = 1'b1;
     gen_tiles_left[BigCell] = 40;
     gen_tiles_left[FormatCell] = 40;
     gen_tiles_left[TinyCell] = 100;
     run_until_drained(200000);
     check_events(snap, 0, 0, 0);
     for (int c = 0; c < NumCells; c++) if (active[c]) check_quiet_cell(c);
-    $display("  engine cycles ready without a beat: %0d in steady state, %0d at job start",
-             bubbles, start_bubbles);
-    if (bubbles != 0) fail($sformatf("%0d engine bubbles", bubbles));
+    timing_check = 1'b0;
+    $display("  first beat %0d cycles after the request at an idle port: %0d requests, %0d of them",
+             FirstBeatCycles, idle_starts, idle_starts - idle_starts_waited);
+    $display("  first beat delayed by refused bank requests: %0d requests, latency at most %0d",
+             idle_starts_waited, latency_max);
+    $display("  beats timed %0d, requests joined without a gap %0d, late requests %0d",
+             beats_timed, joined_starts, late_starts);
+    $display("  gap cycles from refused bank requests %0d", gaps_from_waits);
+    if (idle_starts == 0 || idle_starts_waited == 0 || joined_starts == 0) begin
+      fail("read port timing cases not reached");
+    end
     end_test("ingress_concurrent_reads", "reads under load wrong");
 
     // figures

@@ -47,32 +47,35 @@ module tb_mzd_llr;
   // DUT
   // ===========================================================================
 
-  logic                                             clk;
-  logic                                             rst_n;
-  logic              [NumEngines-1:0]               tree_valid;
-  mzd_tree_vec_t     [NumEngines-1:0]               tree_vec;
-  logic              [NumEngines-1:0]               tree_ready;
-  logic              [NumEngines-1:0]               job_done;
-  logic                                             commit_valid;
-  logic              [     CellW-1:0]               commit_cell;
-  logic              [    OutAddrW:0]               commit_beats;
-  logic                                             out_free_valid;
-  logic              [     CellW-1:0]               out_free_cell;
-  logic              [    OutAddrW:0]               out_free_beats;
-  logic              [  NumCells-1:0]               drain_busy;
-  logic              [  NumCells-1:0]               out_flush;
-  mzd_axis_out_req_t                                axis_req;
-  mzd_axis_out_rsp_t                                axis_rsp;
-  mzd_dcredit_req_t                                 dcredit_req;
-  mzd_dcredit_rsp_t                                 dcredit_rsp;
-  logic                                             dcredit_load_valid;
-  logic              [     CellW-1:0]               dcredit_load_cell;
-  logic              [  DcreditW-1:0]               dcredit_load_value;
-  logic              [  NumCells-1:0][DcreditW-1:0] dcredit_count;
-  logic              [  NumCells-1:0]               ev_pivot;
-  logic              [  NumCells-1:0]               ev_perm;
-  logic              [  NumCells-1:0]               ev_dcredit_ovf;
-  logic              [  NumCells-1:0]               ev_served;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic              [NumEngines-1:0]                tree_valid;
+  mzd_tree_vec_t     [NumEngines-1:0]                tree_vec;
+  logic              [NumEngines-1:0]                tree_ready;
+  logic              [NumEngines-1:0]                job_done;
+  logic                                              commit_valid;
+  logic              [     CellW-1:0]                commit_cell;
+  logic              [    OutAddrW:0]                commit_beats;
+  logic                                              out_free_valid;
+  logic              [     CellW-1:0]                out_free_cell;
+  logic              [    OutAddrW:0]                out_free_beats;
+  logic              [  NumCells-1:0]                drain_busy;
+  logic              [  NumCells-1:0]                out_flush;
+  logic              [  NumCells-1:0]                cell_enabled;
+  logic              [  NumCells-1:0][ OutAddrW-1:0] ring_base_port;
+  logic              [  NumCells-1:0][RingSizeW-1:0] ring_size_port;
+  mzd_axis_out_req_t                                 axis_req;
+  mzd_axis_out_rsp_t                                 axis_rsp;
+  mzd_dcredit_req_t                                  dcredit_req;
+  mzd_dcredit_rsp_t                                  dcredit_rsp;
+  logic                                              dcredit_load_valid;
+  logic              [     CellW-1:0]                dcredit_load_cell;
+  logic              [  DcreditW-1:0]                dcredit_load_value;
+  logic              [  NumCells-1:0][ DcreditW-1:0] dcredit_count;
+  logic              [  NumCells-1:0]                ev_pivot;
+  logic              [  NumCells-1:0]                ev_perm;
+  logic              [  NumCells-1:0]                ev_dcredit_ovf;
+  logic              [  NumCells-1:0]                ev_served;
 
   mzd_llr #(
       .Cfg(Cfg)
@@ -91,6 +94,9 @@ module tb_mzd_llr;
       .out_free_beats_o    (out_free_beats),
       .drain_busy_o        (drain_busy),
       .out_flush_i         (out_flush),
+      .cell_enabled_i      (cell_enabled),
+      .ring_base_i         (ring_base_port),
+      .ring_size_i         (ring_size_port),
       .axis_req_o          (axis_req),
       .axis_rsp_i          (axis_rsp),
       .dcredit_req_i       (dcredit_req),
@@ -139,10 +145,10 @@ module tb_mzd_llr;
     return int'(jobs[j][7:0]);
   endfunction
   function automatic int ring_base(int c);
-    return int'(rings[c][31:16]);
+    return int'(ring_base_port[c]);
   endfunction
   function automatic int ring_size(int c);
-    return int'(rings[c][15:0]);
+    return int'(ring_size_port[c]);
   endfunction
   function automatic int vec_beats(int v);
     return int'(mzd_rec_beats(vec_misc[v][41:40], vec_misc[v][39:38]));
@@ -634,6 +640,11 @@ module tb_mzd_llr;
       $display("FAIL llr_records: no stimulus in %s", vec_dir);
       $fatal(1, "no stimulus");
     end
+    for (int c = 0; c < NumCells; c++) begin
+      ring_base_port[c] = OutAddrW'(rings[c][31:16]);
+      ring_size_port[c] = RingSizeW'(rings[c][15:0]);
+    end
+    cell_enabled = '1;
 
     for (int t = 0; t < TCount; t++) begin
       errors[t] = 0;
@@ -699,6 +710,15 @@ module tb_mzd_llr;
     if (axis_req.tvalid || job_done != '0 || out_free_valid || dcredit_count != '0 ||
         drain_busy != '0) begin
       fail(TReset, "outputs not idle after reset");
+    end
+
+    // ---- a ring change on an enabled cell must stop the run at a_ring_stable ----
+    if ($test$plusargs("ring_violation")) begin
+      repeat (4) step();
+      ring_base_port[5] = ring_base_port[5] + 1'b1;
+      repeat (4) step();
+      $display("FAIL llr_ring_guard: ring change on an enabled cell was not flagged");
+      $fatal(1, "ring change not flagged");
     end
 
     // ---- mixed traffic, random backpressure and credits ----
@@ -878,11 +898,18 @@ module tb_mzd_llr;
     begin
       int sent_before;
       int dropped;
+      int head_beats;
       sent_before = sent_records[3];
       dropped = expect_q[3].size();
       if (dropped == 0) begin
         fail(TFlush, "nothing left to flush");
       end
+      // Credits land one cycle ahead of the flush, so the drain starts the
+      // head record in the flush cycle and must cancel it.
+      head_beats = vec_beats(expect_q[3][0]);
+      grant_cell_q.push_back(3);
+      grant_beats_q.push_back(RecBeatsMax);
+      step();
       flush_request[3] = 1'b1;
       while (flush_request[3]) begin
         step();
@@ -892,8 +919,32 @@ module tb_mzd_llr;
       end
       expect_q[3].delete();
       outstanding[3] = 0;
-      write_off[3]   = 0;
-      repeat (30) step();
+      write_off[3] = 0;
+      cell_enabled[3] = 1'b0;
+      step();
+      if (int'(dcredit_count[3]) != credit_model[3] - head_beats) begin
+        fail(TFlush, $sformatf(
+             "no record started in the flush cycle, count %0d, model %0d",
+             dcredit_count[3],
+             credit_model[3]
+             ));
+      end
+      step();
+      if (int'(dcredit_count[3]) != credit_model[3] || drain_busy[3]) begin
+        fail(TFlush, $sformatf(
+             "cancelled record left count %0d, model %0d, busy %0d",
+             dcredit_count[3],
+             credit_model[3],
+             drain_busy[3]
+             ));
+      end
+
+      // move the ring of the disabled cell inside its old region
+      ring_base_port[3] = ring_base_port[3] + OutAddrW'(4);
+      ring_size_port[3] = ring_size_port[3] - RingSizeW'(4);
+      repeat (3) step();
+      cell_enabled[3] = 1'b1;
+      repeat (26) step();
       if (sent_records[3] != sent_before || cur_cell == 3) begin
         fail(TFlush, "records sent after the flush");
       end
@@ -902,10 +953,17 @@ module tb_mzd_llr;
       grant_beats_q.push_back(100);
       wait_quiet(20000);
       figures[TFlush] = $sformatf(
-          "%0d records sent, %0d dropped, %0d sent after flush",
+          "%0d records sent, %0d dropped (%0d-beat head cancelled), %0d sent after flush to a ring at %0d, %0d beats",
           sent_before - flush_phase_sent,
           dropped,
-          sent_records[3] - sent_before
+          head_beats,
+          sent_records[3] - sent_before,
+          ring_base(
+              3
+          ),
+          ring_size(
+              3
+          )
       );
       if (sent_records[3] - sent_before != 18 || !cell_quiet(3)) begin
         fail(TFlush, $sformatf(

@@ -39,7 +39,15 @@ run_k%: $(BUILD)/k%/vec/counts.hex $(BUILD)/k%/obj/Vtb_mzd_llr
 	$(BUILD)/k$*/obj/Vtb_mzd_llr +verilator+rand+reset+2 +vec_dir=$(BUILD)/k$*/vec \
 	  > $(BUILD)/k$*/run.log 2>&1; status=$$?; cat $(BUILD)/k$*/run.log; exit $$status
 
-run: $(LLR_KMAX:%=run_k%)
+# a ring change on an enabled cell must stop the simulation at a_ring_stable
+run_ring_guard: $(BUILD)/k16/vec/counts.hex $(BUILD)/k16/obj/Vtb_mzd_llr
+	@echo "mzd_llr unit test, ring change on an enabled cell"
+	! $(BUILD)/k16/obj/Vtb_mzd_llr +verilator+rand+reset+2 +vec_dir=$(BUILD)/k16/vec \
+	  +ring_violation > $(BUILD)/ring_guard.log 2>&1
+	grep -q "a_ring_stable" $(BUILD)/ring_guard.log
+	@echo "PASS llr_ring_guard"
+
+run: $(LLR_KMAX:%=run_k%) run_ring_guard
 
 # keep vectors and binaries that pattern rules made along the way
 .SECONDARY:
