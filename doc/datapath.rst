@@ -848,10 +848,11 @@ its oldest queued record, and each bank grants one writer round robin.
 The drain has priority, so a writer waits only while the drain reads its
 bank. A writer that has waited 6 cycles marks its bank urgent. The drain
 then starts no record and issues no peek on that bank, so the writer is
-granted within the remaining beats of the record in progress. The ring base
-and size of each cell are taken from the records as they are written, since
-every record of a cell carries them and they only change while the cell is
-disabled.
+granted within the remaining beats of the record in progress.
+
+The ring base and size of each cell come from the CSR on ring_base_i and
+ring_size_i and are registered once in mzd_llr. They may change only while
+cell_enabled_i[c] is low, which the assertion a_ring_stable checks.
 
 7.6 Drain
 ---------
@@ -878,10 +879,18 @@ selected. A single cell therefore sends one-beat records back to back. A
 peek waiting for another cell wins every other cycle, so no cell waits for
 its head length behind a busy neighbour.
 
-out_flush_i[c] clears the read offset, the committed count and the head
+out_flush_i[c] is registered in mzd_llr, and the drain applies it one cycle
+later. It then clears the read offset, the committed count and the head
 length of the cell. Downstream credits survive a flush. The flush must come
 while drain_busy_o[c] is low and with no commit of the same cell in that
 cycle.
+
+Because the drain still sees the cell in the cycle of out_flush_i[c], it can
+select a record of the cell there. The registered flush cancels that record.
+Its first beat is not queued, the rest of its reads are not issued, its
+credits are returned and drain_busy_o[c] falls again, all one cycle after
+the selection. The cancelled record never appears on the stream, so the
+output is the same as with a flush that takes effect at once.
 
 7.7 Downstream credits
 ----------------------
@@ -935,7 +944,11 @@ llr_events            job_done, served, pivot, perm and out_free reports
 llr_rate_in           one vector every 8 cycles per engine, both engines
 llr_rate_out          one beat per cycle from a backlog with TREADY high
 llr_round_robin       strict rotation over three backlogged cells
-llr_flush             unsent records dropped, later records sent
+llr_flush             unsent records dropped, a record started in the flush
+                      cycle cancelled with its credits returned, later records
+                      sent to a ring moved while the cell was disabled
+llr_ring_guard        a ring change on an enabled cell stops the run at
+                      a_ring_stable (K_MAX 16 build)
 llr_dcredit_sat       load, saturation at 65535 and overflow events
 llr_reset             nothing valid or ready in reset
 ====================  =========================================================

@@ -134,11 +134,39 @@ Each engine has a request queue of two ``mzd_rd_req_t`` entries and one
 active request, served in order. A request gives the cell, the ring offset of
 its first beat and the number of beats (1 to 255). Beats are fetched into an
 8-beat prefetch FIFO, and a read is issued only when the FIFO has room for it,
-so the FIFO never overflows. The port loads its next request in the cycle the
-last read of the current one is issued, so consecutive requests are fetched
-without a gap. Without bank contention the first beat of a request on an idle
-port is valid five cycles after the request is accepted. ``rd_done_o[e]``
-pulses with the handshake of each request's last beat.
+so the FIFO never overflows. ``rd_done_o[e]`` pulses with the handshake of
+each request's last beat.
+
+A request spends one cycle in the request queue and one loading the address
+walk, so the first read of an idle port is issued two cycles after the
+request is accepted. The bank request register, the macro and the return
+register add three cycles from issue to a valid beat. After that the port
+issues one read per cycle and loads its next request in the cycle the last
+read of the current one is issued. A read is refused its bank in a cycle in
+which the input stream writes that bank, because a write always wins, or in
+which the bank's round robin grants another read port. Every refused cycle
+delays that read and all later reads of the port by one cycle.
+
+The port timing is listed below. Cycle counts start at the cycle in which
+the request is accepted, and W is the number of cycles in which the first
+read is refused its bank.
+
+==========================================  ==================================
+Figure                                      Value
+==========================================  ==================================
+First beat valid, idle port                 5 + W cycles after acceptance
+Read issued to beat valid                   3 cycles
+Sustained rate                              1 beat per cycle
+Gap between two requests of one port        none, if the second is accepted
+                                            4 or more cycles before the last
+                                            beat of the first
+==========================================  ==================================
+
+The gap rule holds while the engine takes every beat at once. A slower engine
+leaves beats in the prefetch FIFO, which then hides refused cycles.
+``make test-unit-ingress`` (``ingress_concurrent_reads``) checks the cycle of
+every beat against these figures with both engines ready in every cycle,
+while prep and the input stream load the banks.
 
 1.7 Release
 -----------
@@ -338,6 +366,12 @@ prep request for the cell is on the ports. The scheduler then pulses
 ``cell_clear_o`` and ``out_flush_o``, frees all slots of the cell, clears its
 vector, tile, deficit and output ring accounting, and enters DISABLED.
 Retirement continues during the flush.
+
+mzd_llr registers ``out_flush_o``, so the output drain clears the cell one
+cycle after the cell enters DISABLED. A record of the cell that the drain
+starts in that cycle is cancelled before its first beat is queued, and its
+downstream credits are returned. The flush therefore completes on the same
+cycle as before, and no record of the flushed cell leaves after it.
 
 2.8 Ring Sizing for Fairness
 ----------------------------

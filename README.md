@@ -104,7 +104,7 @@ placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
 | mzd_order | 225,148 | 29,438 | 1,097 |
 | mzd_chol | 357,156 | 46,335 | 960 |
 | mzd_tree | 1,393,439 | 173,360 | 1,084 |
-| mzd_llr | 70,620 | 14,453 | 107 |
+| mzd_llr | 69,896 | 14,404 | 405 |
 | mzd_sched | 38,150 | 16,118 | 1,317 |
 | mzd_csr | 10,575 | 1,360 | 752 |
 
@@ -121,13 +121,13 @@ yet built or a weakness that a test or a reading found.
 - Fairness with 32-vector tiles and rings of 448, 224, 112 and 112 beats misses the 2-point limit for the weight-2 cell (2.124 points). With 256-vector tiles every cell is within 1.7 points. `top:fairness` is listed in `dv/known_failures.txt`.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
-- mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
+- mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Layout was not run, so the margin after placement is not known.
 - The coverage and formal targets are not built yet: no line, branch or cover-point figures and no SymbiYosys proofs exist.
 - In the top-level cases every 256-QAM tile uses REUSE_ORDER, because almost no 256-QAM vector clears the ordering margin of the stimulus writer. MMSE ordering at 256-QAM is tested in `unit:order` only.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
-- mzd_llr takes each cell's output ring base and size from the records it writes, because it has no configuration port. This holds because rings change only while a cell is disabled.
+- The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
-- An engine read port takes about five cycles to deliver the first beat of a job. The steady-state check of `unit:ingress` starts 24 cycles after a request is accepted; that window was set after a first, shorter one failed.
+- An engine read port delivers the first beat of a request five cycles after an idle port accepts it. While an engine takes a beat in every cycle, each cycle in which one of its reads loses its bank to an input write or to another read port costs that engine one cycle, because writes always win their bank.
 - The top-level testbench checks the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
