@@ -367,11 +367,11 @@ prep request for the cell is on the ports. The scheduler then pulses
 vector, tile, deficit and output ring accounting, and enters DISABLED.
 Retirement continues during the flush.
 
-mzd_llr registers ``out_flush_o``, so the output drain clears the cell one
-cycle after the cell enters DISABLED. A record of the cell that the drain
-starts in that cycle is cancelled before its first beat is queued, and its
-downstream credits are returned. The flush therefore completes on the same
-cycle as before, and no record of the flushed cell leaves after it.
+mzd_llr registers ``out_flush_o``, so the output drain applies the flush one
+cycle after the pulse. A record of the cell that the drain starts in the
+pulse cycle is cancelled before its first beat is queued, and its downstream
+credits are returned. The flush is not delayed by this, and no record of the
+flushed cell is sent after it.
 
 2.8 Ring Sizing for Fairness
 ----------------------------
