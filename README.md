@@ -81,7 +81,7 @@ The targets are those of the requirements.
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 256, 8,192-vector windows | 1.685, 0.903, 1.172, 1.563 points | 2 | `make test-top-fairness` |
 | Fairness, worst window deviation | weights 4:2:1:1, tiles of 32 | 1.941, 2.124 (missed), 0.781, 0.391 points | 2 | `make test-top-fairness` |
 | Cost of a stalled cell to the others | fairness set with a fifth cell stalled | -0.29 % | 2 % | `make test-top-fairness` |
-| Cost of a stalled cell to the others | three cells running, one stalled | 0.0119 % | 2 % | `make test-top-isolation_stall` |
+| Cost of a stalled cell to the others | three cells running, one stalled | 0.0000 % | 2 % | `make test-top-isolation_stall` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3 | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
 | Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 1,177 cycles | 4,096 | `make test-top-start_latency` |
 | Hard-decision bit errors, block / model | 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 421/414, 160/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
