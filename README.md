@@ -112,7 +112,7 @@ placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
 | mzd_chol | 471,158 | 62,287 | 938 |
 | mzd_tree, before the level stage changes | 1,393,439 | 173,360 | 1,084 |
 | mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 |
-| mzd_llr | 70,620 | 14,453 | 107 |
+| mzd_llr | 69,896 | 14,404 | 405 |
 | mzd_sched | 38,150 | 16,118 | 1,317 |
 | mzd_csr | 10,575 | 1,360 | 752 |
 
@@ -135,16 +135,16 @@ yet built or a weakness that a test or a reading found.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone took 84 minutes and 1.39 million cells per engine before the level stages were reduced, so the whole build needs several hours. A run on the reduced tree was stopped unfinished after about an hour on a shared machine, so the tree's cells, area and slack after the reduction are not measured. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine was about 1.4 million cells before placement. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop.
-- mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
+- mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Layout was not run, so the margin after placement is not known.
 - The coverage target is not built yet: no line, branch or cover-point figures exist.
 - mzd_sched can issue a job of a flushed epoch. When a cell is flushed and enabled again while a DWRR turn of that cell is between its load and select cycles, the job loaded before the flush is dispatched to the new epoch with the old slot and tile. `formal:sched/bmc_reenable` fails at step 11 and is listed in `dv/known_failures.txt`. The other scheduler proofs assume no enable within 8 cycles of `cell_clear_o`.
 - The formal proofs of mzd_sched, mzd_ingress and mzd_llr are bounded and shallow (17, 14 and 10 cycles), because deeper steps took many minutes each. At 17 cycles no context stream completes and no job is committed, so the commit and context-data properties are checked only by the bound checkers in the unit tests. The progress property is not proved. Only the mzd_fifo proofs are unbounded.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
-- mzd_llr takes each cell's output ring base and size from the records it writes, because it has no configuration port. This holds because rings change only while a cell is disabled.
+- The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
-- An engine read port takes about five cycles to deliver the first beat of a job. The steady-state check of `unit:ingress` starts 24 cycles after a request is accepted; that window was set after a first, shorter one failed.
+- An engine read port delivers the first beat of a request five cycles after an idle port accepts it. While an engine takes a beat in every cycle, each cycle in which one of its reads loses its bank to an input write or to another read port costs that engine one cycle, because writes always win their bank.
 - The top-level testbench checks the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
 - mzd_chol is larger than the generated design it replaced (471,158 cells and 62,287 um2 against 357,156 and 46,335, `make synth SYNTH_TOP=mzd_chol`). Its vector record registers every field in all 13 slots, and synthesis keeps 45,811 flip-flops in the unit's top level, because a register that holds its own value between writes never looks unused. Masking each field to the slots between its first write and its last read is not done.
