@@ -9,13 +9,21 @@ set output_min   20
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# The reset is asserted asynchronously and released through the synchronizer,
-# so its port carries no timed path before placement buffers it.
+# Port groups
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
-set_false_path -from [get_ports rst_ni]
 
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
+
+# Reset port
+# The layout flow buffers the reset net and times it like a data input. The
+# netlist timing after synthesis (mzd_prelayout set) sees the reset unbuffered,
+# so there it carries no timed path.
+set_input_delay  -max $input_max  -clock clk [get_ports rst_ni]
+set_input_delay  -min $input_min  -clock clk [get_ports rst_ni]
+if {[info exists mzd_prelayout]} {
+  set_false_path -from [get_ports rst_ni]
+}

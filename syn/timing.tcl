@@ -13,6 +13,7 @@ foreach lib [concat [glob $platform/lib/NLDM/*SS_nldm_2*.lib*] \
 }
 read_verilog $::env(MZD_NETLIST)
 link_design $::env(MZD_TOP)
+set mzd_prelayout 1
 read_sdc $::env(MZD_SDC)
 
 # data pins only: before placement the reset net is unbuffered
