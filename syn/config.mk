@@ -1,17 +1,22 @@
 # =============================================================================
 # config.mk : OpenROAD flow configuration for ASAP7
 # =============================================================================
-# MZD_ROOT (the repository), MZD_TOP (the block, mzd_top by default) and
-# MZD_FILELIST (rtl/mzd.f by default) come from syn/synth.sh. One config and
-# one SDC serve every block.
+# MZD_ROOT (the repository), MZD_TOP (the block, mzd_top by default),
+# MZD_FILELIST (rtl/mzd.f by default) and MZD_PARAMS (top parameters as name
+# value pairs) come from syn/synth.sh and syn/pnr.sh. One config and one SDC
+# serve every block.
 
 MZD_FILELIST              ?= $(MZD_ROOT)/rtl/mzd.f
+MZD_PARAMS                ?=
+MZD_BUILD_FILE             = $(if $(filter mzd_build,$(MZD_TOP)),$(MZD_ROOT)/syn/mzd_build.sv)
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(MZD_TOP)
 export DESIGN_NICKNAME     = $(MZD_TOP)
 
-export VERILOG_FILES       = $(shell sed -e '/^\s*\/\//d' -e '/^\s*$$/d' -e 's|^|$(MZD_ROOT)/|' $(MZD_FILELIST))
+export VERILOG_FILES       = $(shell sed -e '/^\s*\/\//d' -e '/^\s*$$/d' -e 's|^|$(MZD_ROOT)/|' $(MZD_FILELIST)) \
+                             $(MZD_BUILD_FILE)
+export VERILOG_TOP_PARAMS  = $(MZD_PARAMS)
 export VERILOG_DEFINES     = -DMZD_ASAP7_MACROS
 export SDC_FILE            = $(MZD_ROOT)/syn/mzd.sdc
 

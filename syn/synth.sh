@@ -2,7 +2,7 @@
 # =============================================================================
 # synth.sh : synthesize with the OpenROAD flow and time at the slow corner
 # =============================================================================
-# usage: [MZD_FILELIST=file.f] syn/synth.sh BUILD_DIR [TOP]
+# usage: [MZD_FILELIST=file.f] [MZD_PARAMS="Name value ..."] syn/synth.sh BUILD_DIR [TOP]
 # File list paths are relative to the repository, packages first.
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -14,7 +14,8 @@ filelist="$(realpath "${MZD_FILELIST:-$root/rtl/mzd.f}")"
 cd "$build"
 export TMPDIR=/tmp
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  MZD_ROOT="$root" MZD_TOP="$top" MZD_FILELIST="$filelist" WORK_HOME="$build" synth 2>&1 | tail -5
+  MZD_ROOT="$root" MZD_TOP="$top" MZD_FILELIST="$filelist" MZD_PARAMS="${MZD_PARAMS:-}" \
+  WORK_HOME="$build" synth 2>&1 | tail -5
 
 netlist="$build/results/asap7/$top/base/1_2_yosys.v"
 test -s "$netlist" || { echo "synthesis produced no netlist" >&2; exit 1; }
