@@ -158,13 +158,13 @@ def draw_vector(rng, hq, sigma2, sigma2_q, b, k, order, clip, prior_codes=None,
     raise RuntimeError("no vector clear of the decision margins")
 
 
-def smoke_qpsk(rng):
-    cell = Cell(cell=2, mod=0, k=16, order=0, clip=mm.CLIP_RESET)
+def smoke_qpsk(rng, cell_id=2, nr_max=16, k=16, tile_count=6, count_max=256):
+    cell = Cell(cell=cell_id, mod=0, k=k, order=0, clip=mm.CLIP_RESET)
     nt, b = 4, 1
     tiles = []
-    for tile in range(6):
-        nr = int(rng.integers(4, 17))
-        count = int(rng.integers(1, 257)) if tile else 256
+    for tile in range(tile_count):
+        nr = int(rng.integers(4, nr_max + 1))
+        count = int(rng.integers(1, count_max + 1)) if tile else count_max
         snr = float(rng.uniform(-4.0, 4.0))
         sigma2 = mm.sigma2_from_snr(snr)
         while True:
@@ -232,6 +232,11 @@ def corner(rng, nr_max, k_max):
             cell.add_packet(vector_packet(y_re, y_im, 0, 0, []))
             cell.add_record(res, index, tag, nt, b)
     return [cell], []
+
+
+def smoke_qpsk_small(rng):
+    """The smoke set cut to the 1_4_4_1 build, for gate-level simulation."""
+    return smoke_qpsk(rng, cell_id=0, nr_max=4, k=4, tile_count=2, count_max=32)
 
 
 def corner_cases(rng):
@@ -451,6 +456,7 @@ def accuracy(rng, name):
 
 CASES = {
     "smoke_qpsk": smoke_qpsk,
+    "smoke_qpsk_small": smoke_qpsk_small,
     "corner_cases": corner_cases,
     "worked_example": worked_example,
 }

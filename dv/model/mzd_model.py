@@ -22,6 +22,7 @@ STATUS_PERM = 2
 # figures, because the accuracy results are quoted per seed.
 SEEDS = {
     "smoke_qpsk": 1001,
+    "smoke_qpsk_small": 1004,
     "corner_cases": 1003,
     "worked_example": 1002,
     "accuracy_16qam": 2016,

@@ -584,7 +584,8 @@ module tb_top;
 
     bring_up();
     case (test_name)
-      "smoke_qpsk", "corner_cases", "corner_4_4", "corner_16_32": test_smoke_qpsk();
+      "smoke_qpsk", "smoke_qpsk_small", "corner_cases", "corner_4_4", "corner_16_32":
+      test_smoke_qpsk();
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
       default: run_multi_test(test_name);
