@@ -13,7 +13,7 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
               reset_midtraffic throughput_64qam fairness start_latency weight_change
 EXTRA_TESTS := unit:order/run-printed corner:1_4_4_1 corner:8_16_32_4
 
-.PHONY: all lint test elab synth mutants model clean
+.PHONY: all lint test elab synth pnr gatesim mutants model clean
 
 all: lint test elab
 
@@ -52,10 +52,56 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-SYNTH_TOP ?= mzd_top
+SYNTH_TOP   ?= mzd_top
+# a build corner such as 1_4_4_1 synthesizes mzd_build with those parameters
+SYNTH_BUILD ?=
+build_params = NumCells $(word 1,$(subst _, ,$(1))) NrMax $(word 2,$(subst _, ,$(1))) \
+               KMax $(word 3,$(subst _, ,$(1))) NumEngines $(word 4,$(subst _, ,$(1)))
+SYNTH_DIR    = $(BUILD)/synth_$(if $(SYNTH_BUILD),mzd_build_$(SYNTH_BUILD),$(SYNTH_TOP))
 
 synth:
-	bash syn/synth.sh $(BUILD)/synth_$(SYNTH_TOP) $(SYNTH_TOP)
+	MZD_PARAMS="$(if $(SYNTH_BUILD),$(call build_params,$(SYNTH_BUILD)))" \
+	    bash syn/synth.sh $(SYNTH_DIR) $(if $(SYNTH_BUILD),mzd_build,$(SYNTH_TOP))
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# One unit at a time. Units past about 30,000 cells do not fit the memory of
+# the build machine and are left out of the default list.
+PNR_UNITS ?= mzd_csr mzd_ingress mzd_sched
+PNR_TOP   ?=
+PNR_ARGS  ?=
+pnr_runs   = $(or $(PNR_TOP),$(PNR_UNITS))
+
+pnr:
+	status=0; \
+	for unit in $(pnr_runs); do \
+	    bash syn/pnr.sh $(BUILD)/pnr_$$unit $$unit $(PNR_ARGS) || status=1; \
+	done; \
+	python3 syn/pnr_report.py $(foreach unit,$(pnr_runs),$(BUILD)/pnr_$(unit) $(unit)) || status=1; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+GATE_BUILD   ?= 1_4_4_1
+GATE_CASE    ?= smoke_qpsk_small
+GATE_DIR      = $(BUILD)/gate_$(GATE_BUILD)
+GATE_NETLIST  = $(BUILD)/synth_mzd_build_$(GATE_BUILD)/results/asap7/mzd_build/base/1_2_yosys.v
+ASAP7_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gatesim:
+	@test -s $(GATE_NETLIST) || { echo "missing $(GATE_NETLIST), run make synth SYNTH_BUILD=$(GATE_BUILD)"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(ASAP7_CELLS))" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	rm -f $(GATE_DIR)/tb_gate.vvp
+	$(PYTHON) dv/model/mzd_cases.py --case $(GATE_CASE) --out $(GATE_DIR)/cases/$(GATE_CASE)
+	iverilog -g2012 -s tb_gate -o $(GATE_DIR)/tb_gate.vvp dv/gate/tb_gate.sv dv/models/*.sv \
+	    $(GATE_NETLIST) $(ASAP7_CELLS) 2>&1 | grep -v 'sorry: ifnone with an edge-sensitive path' || true
+	test -s $(GATE_DIR)/tb_gate.vvp
+	vvp -n $(GATE_DIR)/tb_gate.vvp +CASE_DIR=$(GATE_DIR)/cases/$(GATE_CASE) | tee $(GATE_DIR)/gatesim.log
+	grep -q '^PASS' $(GATE_DIR)/gatesim.log
 
 # -----------------------------------------------------------------------------
 # Mutants
