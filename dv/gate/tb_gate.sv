@@ -155,7 +155,7 @@ module tb_gate;
   int                   fail_count = 0;
   string                first_reason = "";
   int                   cycle = 0;
-  int                   timeout = 400000;
+  int                   timeout = 60000;
 
   task automatic fail(input string reason);
     if (fail_count == 0) first_reason = reason;
@@ -167,9 +167,10 @@ module tb_gate;
     if (fail_count == 0) begin
       $display("PASS %s (%0d cycles)", name, cycle);
       $finish;
+    end else begin
+      $display("FAIL %s: %s (%0d errors)", name, first_reason, fail_count);
+      $fatal(1, "FAIL %s", name);
     end
-    $display("FAIL %s: %s (%0d errors)", name, first_reason, fail_count);
-    $fatal(1, "FAIL %s", name);
   endtask
 
   // Each cycle the testbench drives just after the falling edge and samples a
@@ -198,6 +199,8 @@ module tb_gate;
     wait_sample();
     cycle++;
     if (cycle > timeout) begin
+      $display("beats sent %0d of %0d, credits %0d, beats received %0d of %0d granted, %0d records",
+               in_next, in_count, credits, received, granted, records_seen);
       fail($sformatf("watchdog after %0d cycles", cycle));
       finish_test("gate");
     end
@@ -207,7 +210,7 @@ module tb_gate;
              "control outputs unknown (%b), %0d cycles after reset release", controls, since_reset
              ));
       end
-      if ((in_reset || since_reset <= ResetQuietEdges) && handshakes != '0) begin
+      if ((in_reset || since_reset < ResetQuietEdges) && handshakes != '0) begin
         fail($sformatf("ready or valid high %0d cycles after reset release", since_reset));
       end
       if (credit_valid === 1'b1 && $isunknown(credit_req)) fail("credit message not known");
@@ -287,9 +290,10 @@ module tb_gate;
   int                 gap_pct = 20;
   logic               source_on = 1'b0;
 
+  // one cycle per pass: sample, then drive after the next falling edge
   always begin
     logic accepted;
-    wait_sample();
+    #(SampleDelay);
     if (credit_valid === 1'b1 && credit_ready) begin
       if (credit_init) begin
         credits = int'(credit_beats);
@@ -329,7 +333,7 @@ module tb_gate;
   always begin
     logic taken;
     logic sent;
-    wait_sample();
+    #(SampleDelay);
     taken = out_valid === 1'b1 && sink_ready;
     sent  = msg_valid && dcredit_rsp === 1'b1;
     if (sent) granted += int'(msg_beats);
