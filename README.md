@@ -31,9 +31,9 @@ Liu, 2007), sections 3 and 4.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, file list `rtl/mzd.f`, lint waivers `rtl/lint.vlt` |
-| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`) |
+| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`) |
 | `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `design_review.rst` |
-| `syn/` | OpenROAD flow configuration, SDC and timing script for ASAP7 |
+| `syn/` | OpenROAD flow configuration, SDC, timing script, layout script and layout report for ASAP7 |
 | `sw/include/mzd_regs.h` | register header for software |
 
 ## Use
@@ -48,10 +48,13 @@ NumPy, and for synthesis the OpenROAD flow with its ASAP7 platform in
 | `make test` | every unit testbench and the top-level tests, then the tally |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30) |
-| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz |
+| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`) |
+| `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one), then the layout figures |
+| `make gatesim` | Icarus simulation of the `SYNTH_BUILD=1_4_4_1` netlist from unknown flip-flop values |
 
 The test command of continuous integration is `make test`, called from
-`.ci/run` with `make lint`, `make elab` and `make mutants`.
+`.ci/run` with `make lint`, `make elab` and `make mutants`. `make pnr` and
+`make gatesim` are not called by `.ci/run`.
 
 ## Features
 
@@ -111,6 +114,104 @@ placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
 mzd_ingress was not synthesized alone, and the full default
 build was not synthesized to the end (see below).
 
+## Layout and Gate-Level Simulation
+
+### RAM Macros
+
+With `MZD_ASAP7_MACROS` defined, as `syn/config.mk` does, `mzd_ram_sp` is
+built from the single-port ASAP7 macros of the platform, and any other shape
+stops elaboration with `$error`. Yosys reading the default build finds every
+array over 4,096 bits behind the wrapper, apart from the reciprocal square root
+seed table of `mzd_chol_rsqrt_rom` (512 x 40 bits, one per engine), which is a
+constant table and maps to logic. The `8_16_32_4` corner was not scanned.
+
+The wrapper instances are listed below.
+
+| Instance | Macro | Count in the default build |
+|---|---|---|
+| Ingress banks (`mzd_ingress_banks`) | `fakeram7_256x256` | 4 |
+| Context RAM (`mzd_sched_ctx_ram`) | `fakeram7_256x256` | 4 |
+| Output buffer banks (`mzd_llr_buffer`) | `fakeram_256x128` | 4 |
+
+The simulation models in `dv/models` keep the port names of the platform's
+Verilog views. A read returns the word one cycle later, with `rd_out` changing
+0.218 ns after the clock edge as the Liberty views give. Between reads `rd_out`
+holds, as in the behavioral model of `mzd_ram_sp`. The Liberty views say
+nothing about this, so gate-level simulation does not show whether the design
+depends on it. An unknown `ce_in`, or an unknown address or write enable while
+`ce_in` is high, fills the model with X.
+
+### Layout
+
+`make pnr` runs the stock OpenROAD flow on ASAP7 for one unit at a time, from
+`syn/config.mk` and `syn/mzd.sdc`, in `build/pnr_<unit>`. The clock is
+3,125 ps, and every port apart from the clock carries a maximum delay of
+937.5 ps and a minimum delay of 20 ps, in and out. The reset port is timed
+like a data input here, while the netlist timing of `make synth` leaves it
+untimed because it is not yet buffered. The flow runs with 3 threads.
+
+A run closes when every net is routed, the router reports no DRC violation
+and neither corner (WC, BC) has negative setup or hold slack.
+`syn/pnr_report.py` reads the flow's reports and prints the figures, and a
+missing report or field fails it. `make pnr` fails when any run does not
+close.
+
+The figures below were printed by `make pnr PNR_TOP=mzd_csr`.
+
+| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Closed |
+|---|---|---|---|---|---|---|---|---|---|
+| mzd_csr | 13,225 | 1,547.8 | 354.8 | 58.5 | 910.9 | 21.6 | 0 | 0 | yes |
+
+Cells and area count every placed instance apart from fillers, tap and decap
+cells. Slack is taken from the extracted parasitics of the routed design. The
+flow and the check step of this run were started one after the other with the
+commands of `syn/pnr.sh`, because the script gained the check step while the
+flow was running. The run took 6,924 s while the machine was shared.
+
+The other units were not laid out, for the reasons below.
+
+| Unit | Cells after synthesis | Reason |
+|---|---|---|
+| mzd_ingress | not known | not run, because the mzd_csr run took almost two hours on the shared machine |
+| mzd_sched | 38,150 | over the 30,000 cells that fit the memory of the build machine, and not run for lack of time |
+| mzd_llr, mzd_prep, mzd_order, mzd_chol, mzd_tree | 70,620 to 1,393,439 | too large for the build machine |
+
+No reduced build of a unit was laid out. The unit tops take the build as a
+struct parameter (`Cfg`), which the flow cannot set, and only `mzd_build` takes
+integer parameters.
+
+### Gate-Level Simulation
+
+`make gatesim` simulates the netlist that `make synth SYNTH_BUILD=1_4_4_1`
+writes (`mzd_build` with 1 cell, NR_MAX 4, K_MAX 4 and 1 engine). Icarus
+Verilog compiles `dv/gate/tb_gate.sv`, the netlist, the RVT cell models and
+`empty.v` of the ASAP7 platform and the two macro models. The cell models give
+every flip-flop no initial value, so the run starts with all of them at X.
+
+The top-level testbench cannot be used, because Icarus does not read the named
+assignment patterns of `mzd_pkg`. `tb_gate` lays out the packed port structs by
+hand and replays the case `smoke_qpsk_small` through the same steps as
+`test_smoke_qpsk`. The case `smoke_qpsk` needs cell 2, Nr up to 16 and K 16,
+which the `1_4_4_1` build does not have. `smoke_qpsk_small` is the same
+generator cut to cell 0, Nr 4, K 4 and two tiles of up to 32 vectors per pass
+(110 records), and `top:smoke_qpsk` is unchanged.
+
+The testbench checks the following:
+
+| Check | Rule |
+|---|---|
+| Records | header, permutation and status exact, LLRs within 0.5 + 2 % of the model, padding zero |
+| Registers | reset values, SERVED, STATUS and ERRORS at the end, cell disable |
+| Control outputs | input TREADY, output TVALID, credit message valid, downstream credit ready, AWREADY, WREADY, BVALID, ARREADY, RVALID and the interrupt known on every cycle from the assertion of reset to the end, and every payload known while its valid is high |
+| Reset window | every ready and valid low during reset and for 3 cycles after its release |
+
+`make gatesim` was not run to the end, because no netlist exists.
+`make synth SYNTH_BUILD=1_4_4_1` was stopped after 93 minutes, still in
+Yosys optimization after technology mapping, when the memory of the shared
+machine was exhausted. Run once in Verilator against the RTL of the same
+build with the macro models, outside any make target, the testbench passes.
+That run is two-state, so its X checks have no effect there.
+
 ## Known Issues
 
 Each line is a missed target, a failing test kept in the suite, a feature not
@@ -119,7 +220,11 @@ yet built or a weakness that a test or a reading found.
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - Throughput with 256-vector tiles misses the target: 0.2438 vectors/cycle with two cells and 512-beat rings, 0.2475 with one cell and a 1,024-beat ring, and 0.1244 at 256-QAM against 0.125. With 32-vector tiles and a change of cell at every job the rate is 0.2500. The cause is not found. `top:throughput_64qam` is listed in `dv/known_failures.txt`.
 - Fairness with 32-vector tiles and rings of 448, 224, 112 and 112 beats misses the 2-point limit for the weight-2 cell (2.124 points). With 256-vector tiles every cell is within 1.7 points. `top:fairness` is listed in `dv/known_failures.txt`.
-- The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
+- The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours.
+- Only mzd_csr was laid out (`make pnr PNR_TOP=mzd_csr`, closed at both corners). mzd_ingress and mzd_sched were not run for lack of time, and the other units are too large for the build machine. No reduced unit build exists, because the unit tops take the build as a struct parameter.
+- The gate-level check (`make gatesim`) has not run. Synthesis of the 1_4_4_1 build (`make synth SYNTH_BUILD=1_4_4_1`) was stopped after 93 minutes with the memory of the shared machine exhausted, so there is no netlist to simulate.
+- The gate-level case is `smoke_qpsk_small`, not `smoke_qpsk`, because the 1_4_4_1 build has one cell, Nr 4 and K 4.
+- The RAM macro models hold `rd_out` between reads, which the Liberty views do not promise, so gate-level simulation cannot show whether the design relies on it.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The coverage and formal targets are not built yet: no line, branch or cover-point figures and no SymbiYosys proofs exist.
