@@ -156,7 +156,8 @@ and neither corner (WC, BC) has negative setup or hold slack.
 missing report or field fails it. `make pnr` fails when any run does not
 close.
 
-The figures below were printed by `make pnr PNR_TOP=mzd_csr`.
+The figures below come from the layout of `make pnr PNR_TOP=mzd_csr` and were
+printed by `syn/pnr_report.py`.
 
 | Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Closed |
 |---|---|---|---|---|---|---|---|---|---|
@@ -185,8 +186,8 @@ integer parameters.
 `make gatesim` simulates the netlist that `make synth SYNTH_BUILD=1_4_4_1`
 writes (`mzd_build` with 1 cell, NR_MAX 4, K_MAX 4 and 1 engine). Icarus
 Verilog compiles `dv/gate/tb_gate.sv`, the netlist, the RVT cell models and
-`empty.v` of the ASAP7 platform and the two macro models. The cell models give
-every flip-flop no initial value, so the run starts with all of them at X.
+`empty.v` of the ASAP7 platform and the two macro models. The cell models set
+no initial value on any flip-flop, so the run starts with all of them at X.
 
 The top-level testbench cannot be used, because Icarus does not read the named
 assignment patterns of `mzd_pkg`. `tb_gate` lays out the packed port structs by
@@ -205,7 +206,7 @@ The testbench checks the following:
 | Control outputs | input TREADY, output TVALID, credit message valid, downstream credit ready, AWREADY, WREADY, BVALID, ARREADY, RVALID and the interrupt known on every cycle from the assertion of reset to the end, and every payload known while its valid is high |
 | Reset window | every ready and valid low during reset and for 3 cycles after its release |
 
-`make gatesim` was not run to the end, because no netlist exists.
+`make gatesim` stops at its first step, because no netlist exists.
 `make synth SYNTH_BUILD=1_4_4_1` was stopped after 93 minutes, still in
 Yosys optimization after technology mapping, when the memory of the shared
 machine was exhausted. Run once in Verilator against the RTL of the same
