@@ -182,45 +182,6 @@ module tb_gate;
   endtask
 
   // ===========================================================================
-  // Control outputs known
-  // ===========================================================================
-
-  localparam int ResetQuietEdges = 3;
-
-  logic in_reset = 1'b0;
-  int since_reset = 0;
-
-  wire [9:0] controls = {
-    in_rsp, credit_valid, out_valid, dcredit_rsp, aw_ready, w_ready, b_valid, ar_ready, r_valid, irq
-  };
-  wire [8:0] handshakes = controls[9:1];
-
-  always begin
-    wait_sample();
-    cycle++;
-    if (cycle > timeout) begin
-      $display("beats sent %0d of %0d, credits %0d, beats received %0d of %0d granted, %0d records",
-               in_next, in_count, credits, received, granted, records_seen);
-      fail($sformatf("watchdog after %0d cycles", cycle));
-      finish_test("gate");
-    end
-    if (in_reset || since_reset > 0) begin
-      if ($isunknown(controls)) begin
-        fail($sformatf(
-             "control outputs unknown (%b), %0d cycles after reset release", controls, since_reset
-             ));
-      end
-      if ((in_reset || since_reset < ResetQuietEdges) && handshakes != '0) begin
-        fail($sformatf("ready or valid high %0d cycles after reset release", since_reset));
-      end
-      if (credit_valid === 1'b1 && $isunknown(credit_req)) fail("credit message not known");
-      if (out_valid === 1'b1 && $isunknown(out_req)) fail("output beat not known");
-      if (r_valid === 1'b1 && $isunknown(axil_rsp)) fail("read response not known");
-    end
-    if (!in_reset && rst_n) since_reset++;
-  end
-
-  // ===========================================================================
   // Register access
   // ===========================================================================
 
@@ -364,6 +325,45 @@ module tb_gate;
         to_grant -= int'(msg_beats);
       end
     end
+  end
+
+  // ===========================================================================
+  // Control outputs known
+  // ===========================================================================
+
+  localparam int ResetQuietEdges = 3;
+
+  logic in_reset = 1'b0;
+  int since_reset = 0;
+
+  wire [9:0] controls = {
+    in_rsp, credit_valid, out_valid, dcredit_rsp, aw_ready, w_ready, b_valid, ar_ready, r_valid, irq
+  };
+  wire [8:0] handshakes = controls[9:1];
+
+  always begin
+    wait_sample();
+    cycle++;
+    if (cycle > timeout) begin
+      $display("beats sent %0d of %0d, credits %0d, beats received %0d of %0d granted, %0d records",
+               in_next, in_count, credits, received, granted, records_seen);
+      fail($sformatf("watchdog after %0d cycles", cycle));
+      finish_test("gate");
+    end
+    if (in_reset || since_reset > 0) begin
+      if ($isunknown(controls)) begin
+        fail($sformatf(
+             "control outputs unknown (%b), %0d cycles after reset release", controls, since_reset
+             ));
+      end
+      if ((in_reset || since_reset < ResetQuietEdges) && handshakes != '0) begin
+        fail($sformatf("ready or valid high %0d cycles after reset release", since_reset));
+      end
+      if (credit_valid === 1'b1 && $isunknown(credit_req)) fail("credit message not known");
+      if (out_valid === 1'b1 && $isunknown(out_req)) fail("output beat not known");
+      if (r_valid === 1'b1 && $isunknown(axil_rsp)) fail("read response not known");
+    end
+    if (!in_reset && rst_n) since_reset++;
   end
 
   // ===========================================================================
