@@ -14,6 +14,9 @@ foreach lib [concat [glob $platform/lib/NLDM/*SS_nldm_2*.lib*] \
 read_verilog $::env(MZD_NETLIST)
 link_design $::env(MZD_TOP)
 set mzd_prelayout 1
+# The synchronized reset net is not yet buffered, so recovery and removal
+# checks on it wait for layout
+set sta_recovery_removal_checks_enabled 0
 read_sdc $::env(MZD_SDC)
 
 # data pins only: before placement the reset net is unbuffered
