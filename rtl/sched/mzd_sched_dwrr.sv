@@ -331,9 +331,12 @@ module mzd_sched_dwrr
             turn_state_q <= TurnStart;
           end
         end
-        TurnStart: turn_state_q <= JobLoad;
-        JobLoad:   turn_state_q <= JobSize;
-        JobSize:   turn_state_q <= JobCheck;
+        // A turn whose cell leaves ACTIVE for even one cycle is dropped before
+        // commit. A flush can complete and the cell be enabled again while a
+        // job is in load, size or check, and that job belongs to the old epoch.
+        TurnStart: turn_state_q <= turn_active ? JobLoad : TurnIdle;
+        JobLoad:   turn_state_q <= turn_active ? JobSize : TurnIdle;
+        JobSize:   turn_state_q <= turn_active ? JobCheck : TurnIdle;
         JobCheck:  turn_state_q <= eligible ? JobSelect : TurnIdle;
         JobSelect: begin
           if (!turn_active) begin
