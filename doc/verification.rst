@@ -64,8 +64,7 @@ Unit     Assumption
 =======  ======================================================================
 all      reset is asserted in the first cycle only
 fifo     none
-sched    ``ctl_enable_i`` only for a DISABLED cell, and (task ``bmc_e1``) not
-         within 8 cycles after ``cell_clear_o``
+sched    ``ctl_enable_i`` only for a DISABLED cell
 sched    prep takes only a free slot, writes and finishes only a reserved one,
          and writes the tracked word before it finishes the tile
 sched    an engine ends reads in request order, and ends a job only after its
@@ -201,40 +200,41 @@ unreached cover fails ``make formal``.
 parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
 the task is listed in ``dv/known_failures.txt``. A cover task passes only when
 every cover is reached. The table gives the results of ``make formal`` with
-``MZD_JOBS=2``, which took 106 s in total on a machine shared with other
+``MZD_JOBS=2``, which took 132 s in total on a machine shared with other
 jobs.
 
 ==========================  ==========  ========
 Task                        Result      Time (s)
 ==========================  ==========  ========
-``fifo/prove_d3``           PASS        2
-``fifo/prove_d4``           PASS        3
-``ingress/bmc``             PASS        61
+``fifo/prove_d3``           PASS        1
+``fifo/prove_d4``           PASS        2
+``ingress/bmc``             PASS        55
 ``ingress/cover``           PASS        2
 ``llr/bmc``                 PASS        75
-``llr/cover``               PASS        11
-``sched/bmc_e1``            PASS        12
-``sched/bmc_reenable``      FAIL        known
-``sched/cover_e1``          PASS        20
+``llr/cover``               PASS        17
+``sched/bmc_e1``            PASS        17
+``sched/bmc_reenable``      PASS        53
+``sched/cover_e1``          PASS        30
 ==========================  ==========  ========
 
-``sched/bmc_reenable`` is the scheduler proof without the 8-cycle gap between
-``cell_clear_o`` and ``ctl_enable_i``. It fails ``a_job_tile`` at step 11 with
-the following case.
+``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
+scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The
+task failed ``a_job_tile`` at step 11 before a turn was dropped on a cycle in
+which its cell is not ACTIVE (scheduling document, section 2.7). The case it
+found is listed below.
 
 * Stimulus: cell 1 is ACTIVE with a ready tile and a DWRR turn of cell 1
   starts. The cell is flushed in the cycle of the turn start, the flush
   completes in the next cycle (JobLoad), and ``ctl_enable_i`` enables the
   cell again in the cycle after (JobSize, the cycle of ``cell_clear_o``).
-* Expected: no job of the flushed epoch is issued, and the first job after
-  the enable waits for a tile of the new epoch.
-* Seen: JobCheck and JobSelect find the cell ACTIVE and issue the job loaded
-  before the flush, with the tag, slot and vector offset of the old tile.
+* Expected: no job of the flushed epoch is issued.
+* Seen before the change: JobCheck and JobSelect found the cell ACTIVE and
+  issued the job loaded before the flush, with the tag, slot and vector
+  offset of the old tile.
 
-The turn checks only that the cell is ACTIVE at check and select, so a reset
-of the cell between load and select goes unseen. Software can reach the case
-by writing ``CTRL.ENABLE`` repeatedly during a flush, which the register rules
-allow.
+Software can reach the case by writing ``CTRL.ENABLE`` repeatedly during a
+flush, which the register rules allow. ``unit:sched``
+(``sched_flush_reenable_turn``) drives the same stimulus in simulation.
 
 4.1 Fault checks
 ----------------

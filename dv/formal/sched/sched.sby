@@ -21,9 +21,9 @@ bmc_reenable: abc bmc3
 cover_e1: smtbmc yices
 
 [script]
-bmc_e1: read_slang -G NumEngines=1 -G EnableGap=8 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
-bmc_reenable: read_slang -G NumEngines=1 -G EnableGap=0 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
-cover_e1: read_slang -G NumEngines=1 -G EnableGap=8 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
+bmc_e1: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
+bmc_reenable: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
+cover_e1: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
 prep -top sched_formal
 setundef -undriven -anyseq
 

@@ -5,8 +5,7 @@
 module sched_formal
   import mzd_pkg::*;
 #(
-    parameter int unsigned NumEngines  = 1,
-    parameter int unsigned EnableGap   = 0
+    parameter int unsigned NumEngines = 1
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -170,23 +169,6 @@ module sched_formal
     end
   end
 
-  // cycles since each cell was last cleared, saturating
-  logic [NumCells-1:0][3:0] since_clear_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_clear_q <= '1;
-    end else begin
-      for (int c = 0; c < NumCells; c++) begin
-        if (cell_clear[c]) begin
-          since_clear_q[c] <= '0;
-        end else if (since_clear_q[c] != '1) begin
-          since_clear_q[c] <= since_clear_q[c] + 1'b1;
-        end
-      end
-    end
-  end
-
   // ===========================================================================
   // Ingress model
   // ===========================================================================
@@ -347,7 +329,6 @@ module sched_formal
       // the registers enable a DISABLED cell only
       if (ctl_enable_i[c]) begin
         assume (cell_state[c] == CellDisabled);
-        assume (cell_clear[c] ? EnableGap == 0 : 32'(since_clear_q[c]) + 1 >= EnableGap);
       end
     end
 

@@ -47,7 +47,7 @@ yices and abc, Python 3 with NumPy, and for synthesis the OpenROAD flow with its
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
-| `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 106 s with `MZD_JOBS=2` |
+| `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 132 s with `MZD_JOBS=2` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30). Row m10 left the table when the short-job line it changed was rewritten, and the remaining 29 were not run again after that change |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz |
 
@@ -130,7 +130,6 @@ yet built or a weakness that a test or a reading found.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The coverage target is not built yet: no line, branch or cover-point figures exist.
-- mzd_sched can issue a job of a flushed epoch. When a cell is flushed and enabled again while a DWRR turn of that cell is between its load and select cycles, the job loaded before the flush is dispatched to the new epoch with the old slot and tile. `formal:sched/bmc_reenable` fails at step 11 and is listed in `dv/known_failures.txt`. The other scheduler proofs assume no enable within 8 cycles of `cell_clear_o`.
 - The formal proofs of mzd_sched, mzd_ingress and mzd_llr are bounded and shallow (17, 14 and 10 cycles), because deeper steps took many minutes each. At 17 cycles no context stream completes and no job is committed, so the commit and context-data properties are checked only by the bound checkers in the unit tests. The progress property is not proved. Only the mzd_fifo proofs are unbounded.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
