@@ -12,7 +12,7 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
               multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
               reset_midtraffic throughput_64qam fairness start_latency weight_change \
               isolation_format isolation_pivot order_256qam
-EXTRA_TESTS := unit:order/run-printed corner:1_4_4_1 corner:8_16_32_4
+EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness corner:1_4_4_1 corner:8_16_32_4
 
 .PHONY: all lint test elab formal synth mutants model clean
 

@@ -35,8 +35,8 @@ The table lists every finding.
        own rings, context or a partial job, and gets no new grant while it
        holds 32 or more. The turn waits while no engine slot is free. Rings
        are sized by weight.
-     - ``unit:sched`` (``sched_deficit_keep``, ``sched_dwrr_fairness``),
-       ``top:fairness``
+     - ``unit:sched`` (``sched_deficit_keep``), ``unit:sched/run-fairness``
+       (``sched_dwrr_fairness``), ``top:fairness``
    * - R2
      - A 64-beat output ring works at 64-QAM, then the cell switches to 256-QAM
        and a 32-vector job needs 96 beats, so the cell never becomes eligible.
@@ -155,7 +155,8 @@ The table lists every finding.
      - Serious
      - The next job is also limited to the remaining deficit, so a backlogged
        cell gets exactly 32 x weight vectors per turn.
-     - ``unit:sched`` (``sched_job_size``, ``sched_dwrr_fairness``)
+     - ``unit:sched`` (``sched_job_size``), ``unit:sched/run-fairness``
+       (``sched_dwrr_fairness``)
    * - S5
      - A modulation change applies at a dispatch that the receiver cannot see,
        and 16-QAM and 64-QAM records at 4 layers have the same length.

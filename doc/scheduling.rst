@@ -349,6 +349,13 @@ prep request for the cell is on the ports. The scheduler then pulses
 vector, tile, deficit and output ring accounting, and enters DISABLED.
 Retirement continues during the flush.
 
+A DWRR turn is dropped in the first cycle of its start, load, size, check or
+select step in which its cell is not ACTIVE. Every flush passes through
+FLUSHING, so a job loaded before the flush is never issued, even when the
+flush completes and ``ctl_enable_i`` enables the cell again (in the cycle of
+``cell_clear_o``) before that job reaches its check. The first job of the new
+epoch is loaded in a later turn, from a tile of the new epoch.
+
 2.8 Fairness, Fault Cost and Ring Sizing
 ----------------------------------------
 
@@ -375,11 +382,27 @@ are released, besides the vectors that arrive for its next turn. Otherwise
 the cell is blocked by its own rings, keeps its deficit but loses turns.
 Partitions must therefore be sized in proportion to weight. With four cells
 at weights 4:2:1:1 this gives rings of 512, 256, 128 and 128 beats for both
-input and output, which fill both buffers. On these rings ``unit:sched``
-(``sched_dwrr_fairness``) finds every share of dispatched vectors within
-0.000 points of the whole stream over every 8,192-vector window after the
-first 2,048 vectors, and within 1.17 points over every window including
-start-up.
+input and output, which fill both buffers.
+
+The unit test ``sched_dwrr_fairness`` applies the same limit to dispatched
+vectors. It counts every window of 8,192 consecutive vectors that starts at
+or after the first vector of the job that completes the set of first jobs of
+all four cells, on these rings with 256-vector tiles. The table gives the
+count of each cell in its worst window, from
+``make -f dv/unit/sched/unit.mk run-fairness`` (``unit:sched/run-fairness``).
+
+====  ======  ==============  ===========  ======
+Cell  Weight  Worst window    Limit        Result
+====  ======  ==============  ===========  ======
+0     4       4,064           4,096 +-81   met
+1     2       2,048           2,048 +-40   met
+2     1       1,024           1,024 +-20   met
+3     1       1,056           1,024 +-20   missed
+====  ======  ==============  ===========  ======
+
+Cell 3 receives one 32-vector turn too many in its worst window, and the
+weight-4 cell one turn too few. The test fails and is listed in
+``dv/known_failures.txt``.
 
 A cell that stalls its output, breaks the packet format or sends tiles that
 are flagged PIVOT must not lower the throughput of the other cells by more
@@ -447,7 +470,9 @@ tile_context_not_ready          no backlogged cell can be served and one waits
 
 The unit testbench models the ingress counters, prep, the engines and the
 drain, and checks every job, read request, context word, release and commit
-against its own model of each cell. The table lists the results as run.
+against its own model of each cell. The table lists the results of
+``make test-unit-sched``, except ``sched_dwrr_fairness``, which runs on its
+own under ``make -f dv/unit/sched/unit.mk run-fairness``.
 
 =========================== ===================================================================
 Test                        Result
@@ -464,8 +489,12 @@ sched_order_two_engines     72 jobs of one cell, 47 finished ahead of an older j
                             and commits in issue order
 sched_flush                 held 300 cycles by each of prep, jobs and drain alone
 sched_fault_quarantine      no job of the faulted cell after the fault, the others keep running
-sched_start_latency         worst 482 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation         14,431 context words matched the cell and tile of their job
-sched_dwrr_fairness         shares as in section 2.8, 3.99 cycles per vector
+sched_flush_reenable_turn   flush in the turn start, cleared in the load cycle, enabled again
+                            with ``cell_clear_o``: no job issued in the next 200 cycles, and
+                            the next tile is dispatched
+sched_start_latency         worst 975 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation         16,512 context words matched the cell and tile of their job
+sched_dwrr_fairness         worst windows 4,064, 2,048, 1,024 and 1,056 vectors (section 2.8),
+                            fails on cell 3, 3.99 cycles per vector
 =========================== ===================================================================
 

@@ -18,13 +18,19 @@ SCHED_TB  := dv/unit/sched/tb_mzd_sched.sv \
              dv/formal/fifo/mzd_fifo_sva.sv \
              dv/formal/sched/mzd_sched_sva.sv
 
-.PHONY: all run
+.PHONY: all run run-fairness
 all: run
 
-$(BUILD)/obj/Vtb_mzd_sched: $(SCHED_RTL) $(SCHED_TB) dv/unit/sched/tb_mzd_sched_tests.svh
-	mkdir -p $(BUILD)
+# The fairness run builds in its own folder because the test list starts it
+# alongside the main run.
+$(BUILD)/obj/Vtb_mzd_sched $(BUILD)/fairness/obj/Vtb_mzd_sched: $(SCHED_RTL) $(SCHED_TB) \
+    dv/unit/sched/tb_mzd_sched_tests.svh
+	mkdir -p $(@D)
 	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-	  -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(BUILD)/obj $(SCHED_RTL) $(SCHED_TB)
+	  -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(@D) $(SCHED_RTL) $(SCHED_TB)
 
 run: $(BUILD)/obj/Vtb_mzd_sched
 	$(BUILD)/obj/Vtb_mzd_sched +verilator+rand+reset+2
+
+run-fairness: $(BUILD)/fairness/obj/Vtb_mzd_sched
+	$(BUILD)/fairness/obj/Vtb_mzd_sched +verilator+rand+reset+2 +fairness

@@ -124,7 +124,7 @@ yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - Fairness misses the 2 % limit, which is relative to each cell's own share. With 256-vector tiles the weight-1 cells receive 992 records in their worst 8,192-record window against 1,024 +-20, one 32-vector turn short. Those windows start within the first 512 records, and the later windows stay within 1,016 to 1,032. With 32-vector tiles every cell misses the limit, the weight-4 cell receiving 3,578 records against 4,096 +-81 (3,712 in the windows from record 512 on) and each weight-1 cell 1,247 against 1,024 +-20. The limit of a weight-1 cell (20 records) is smaller than one turn of 32 vectors, so a single turn lost or gained in a window fails it. `top:fairness` is listed in `dv/known_failures.txt`.
-- `unit:sched` (`sched_dwrr_fairness`) still checks the share deviation in points of the whole stream against 2 points, not against 2 % of each cell's share.
+- The scheduler alone misses the fairness limit on dispatched vectors. In `unit:sched/run-fairness` (`sched_dwrr_fairness`, weights 4:2:1:1, 256-vector tiles) the worst 8,192-vector window after every cell has started gives cell 3 (weight 1) 1,056 vectors against 1,024 +-20 and the weight-4 cell 4,064 against 4,096 +-81, one 32-vector turn off each. The test is listed in `dv/known_failures.txt`.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
