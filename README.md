@@ -47,7 +47,7 @@ yices and abc, Python 3 with NumPy, and for synthesis the OpenROAD flow with its
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
-| `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 106 s with `MZD_JOBS=2` |
+| `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 132 s with `MZD_JOBS=2` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one), then the layout figures |
@@ -233,13 +233,12 @@ yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - Fairness misses the 2 % limit, which is relative to each cell's own share. With 256-vector tiles the weight-1 cells receive 992 records in their worst 8,192-record window against 1,024 +-20, one 32-vector turn short. Those windows start within the first 512 records, and the later windows stay within 1,016 to 1,032. With 32-vector tiles every cell misses the limit, the weight-4 cell receiving 3,578 records against 4,096 +-81 (3,712 in the windows from record 512 on) and each weight-1 cell 1,247 against 1,024 +-20. The limit of a weight-1 cell (20 records) is smaller than one turn of 32 vectors, so a single turn lost or gained in a window fails it. `top:fairness` is listed in `dv/known_failures.txt`.
-- `unit:sched` (`sched_dwrr_fairness`) still checks the share deviation in points of the whole stream against 2 points, not against 2 % of each cell's share.
+- The scheduler alone misses the fairness limit on dispatched vectors. In `unit:sched/run-fairness` (`sched_dwrr_fairness`, weights 4:2:1:1, 256-vector tiles) the worst 8,192-vector window after every cell has started gives cell 3 (weight 1) 1,056 vectors against 1,024 +-20 and the weight-4 cell 4,064 against 4,096 +-81, one 32-vector turn off each. The test is listed in `dv/known_failures.txt`.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone took 84 minutes and 1.39 million cells per engine before the level stages were reduced, so the whole build needs several hours. A run on the reduced tree was stopped unfinished after about an hour on a shared machine, so the tree's cells, area and slack after the reduction are not measured. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine was about 1.4 million cells before placement. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop.
 - mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Layout was not run, so the margin after placement is not known.
 - The coverage target is not built yet: no line, branch or cover-point figures exist.
-- mzd_sched can issue a job of a flushed epoch. When a cell is flushed and enabled again while a DWRR turn of that cell is between its load and select cycles, the job loaded before the flush is dispatched to the new epoch with the old slot and tile. `formal:sched/bmc_reenable` fails at step 11 and is listed in `dv/known_failures.txt`. The other scheduler proofs assume no enable within 8 cycles of `cell_clear_o`.
 - The formal proofs of mzd_sched, mzd_ingress and mzd_llr are bounded and shallow (17, 14 and 10 cycles), because deeper steps took many minutes each. At 17 cycles no context stream completes and no job is committed, so the commit and context-data properties are checked only by the bound checkers in the unit tests. The progress property is not proved. Only the mzd_fifo proofs are unbounded.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
