@@ -34,6 +34,7 @@ module mzd_chol
   typedef chol_op_t [DimMax-1:0][update_ops(DimMax-1)-1:0] update_table_t;
   typedef chol_op_t [DimMax-1:0][DimMax-1:0] subst_table_t;
   typedef chol_op_t [LowerN-1:0] sigma_table_t;
+  typedef chol_rec_t [Slots-1:0] live_table_t;
 
   function automatic scale_table_t scale_table();
     for (int q = 0; q < DimMax; q++) begin
@@ -69,6 +70,15 @@ module mzd_chol
   localparam update_table_t UpdateTable = update_table();
   localparam subst_table_t SubstTable = subst_table();
   localparam sigma_table_t SigmaTable = sigma_table();
+  localparam rec_live_t RecordLive = record_live();
+
+  function automatic live_table_t live_table();
+    for (int k = 0; k < Slots; k++) begin
+      live_table[k] = live_mask(RecordLive, k);
+    end
+  endfunction
+
+  localparam live_table_t LiveMask = live_table();
 
   // ===========================================================================
   // Job slots
@@ -191,6 +201,7 @@ module mzd_chol
   // ===========================================================================
   // Records move one slot at the end of every interval, carrying the writes
   // of that last phase with them.
+  chol_rec_t [Slots-1:0] rec_full_q;
   chol_rec_t [Slots-1:0] rec_q;
   chol_rec_t [Slots-1:0] rec_next;
 
@@ -198,15 +209,21 @@ module mzd_chol
     if (advance) begin
       if (phase_q == LastPhase) begin
         for (int k = 1; k < Slots; k++) begin
-          rec_q[k] <= rec_next[k-1];
+          rec_full_q[k] <= rec_next[k-1];
         end
       end else begin
         for (int k = 1; k < Slots; k++) begin
-          rec_q[k] <= rec_next[k];
+          rec_full_q[k] <= rec_next[k];
         end
       end
-      rec_q[0] <= (phase_q == '0) ? rec_in : rec_next[0];
+      rec_full_q[0] <= (phase_q == '0) ? rec_in : rec_next[0];
     end
+  end
+
+  // Entries outside their live range read as zero. The register bits behind
+  // them then drive nothing, so synthesis removes them.
+  for (genvar k = 0; k < Slots; k++) begin : g_live
+    assign rec_q[k] = rec_full_q[k] & LiveMask[k];
   end
 
   // ===========================================================================

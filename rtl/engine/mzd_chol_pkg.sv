@@ -273,4 +273,169 @@ package mzd_chol_pkg;
     return PhaseW'(cycle % Interval);
   endfunction
 
+  // ===========================================================================
+  // Live ranges of the record
+  // ===========================================================================
+
+  // Cycle of the first write and of the last read of one record entry. A
+  // range with no read after a write is empty, so the entry is held nowhere.
+  typedef struct packed {
+    int unsigned first;
+    int unsigned last;
+  } live_t;
+
+  typedef struct packed {
+    live_t                          side;
+    live_t                          sigma;
+    live_t [DimMax-1:0][DimMax-1:0] a;
+    live_t [DimMax-1:0]             b;
+    live_t [DimMax-1:0]             r;
+    live_t [DimMax-1:0][DimMax-1:0] l;
+    live_t [DimMax-1:0]             z;
+    live_t [DimMax-1:0]             acc;
+    live_t [DimMax-1:0]             s;
+    live_t [DimMax-1:0][DimMax-1:0] f;
+  } rec_live_t;
+
+  localparam live_t LiveNone = '{first: OutCycle + 1, last: 0};
+
+  function automatic live_t note_write(input live_t range, input int unsigned cycle);
+    live_t result = range;
+    if (cycle < result.first) begin
+      result.first = cycle;
+    end
+    return result;
+  endfunction
+
+  function automatic live_t note_read(input live_t range, input int unsigned cycle);
+    live_t result = range;
+    if (cycle > result.last) begin
+      result.last = cycle;
+    end
+    return result;
+  endfunction
+
+  function automatic logic live_in_slot(input live_t range, input int unsigned slot);
+    return range.first < range.last && slot >= slot_of(range.first) && slot <= slot_of(range.last);
+  endfunction
+
+  // Walks every operation of the stage schedules once. Reads and writes are
+  // noted at the cycles that the column, substitution and output stages use.
+  function automatic rec_live_t record_live();
+    rec_live_t live;
+    // verilator lint_off UNUSEDSIGNAL
+    // the lane of an operation does not matter here
+    chol_op_t  op;
+    // verilator lint_on UNUSEDSIGNAL
+
+    for (int i = 0; i < DimMax; i++) begin
+      live.b[i]   = LiveNone;
+      live.r[i]   = LiveNone;
+      live.z[i]   = LiveNone;
+      live.acc[i] = LiveNone;
+      live.s[i]   = LiveNone;
+      for (int j = 0; j < DimMax; j++) begin
+        live.a[i][j] = LiveNone;
+        live.l[i][j] = LiveNone;
+        live.f[i][j] = LiveNone;
+      end
+    end
+
+    // input
+    live.side  = note_read(note_write(LiveNone, 0), OutCycle);
+    live.sigma = note_write(LiveNone, 0);
+    for (int i = 0; i < DimMax; i++) begin
+      live.b[i] = note_write(live.b[i], 0);
+      for (int j = 0; j <= i; j++) begin
+        live.a[i][j] = note_write(live.a[i][j], 0);
+      end
+    end
+
+    // column stages
+    for (int q = 0; q < DimMax; q++) begin
+      live.a[q][q] = note_read(live.a[q][q], column_start(q));
+      live.r[q]    = note_write(live.r[q], column_start(q) + RsqLatency);
+      live.r[q]    = note_read(live.r[q], OutCycle);
+
+      for (int j = 0; j < scale_ops(q); j++) begin
+        op        = scale_op(q, j);
+        live.r[q] = note_read(live.r[q], op.issue);
+        if (op.rhs) begin
+          live.b[q] = note_read(live.b[q], op.issue);
+          live.z[q] = note_write(live.z[q], op.issue + SclLatency);
+        end else begin
+          live.a[q][op.col] = note_read(live.a[q][op.col], op.issue);
+          live.l[q][op.col] = note_write(live.l[q][op.col], op.issue + SclLatency);
+        end
+      end
+
+      for (int k = 0; k < update_ops(q); k++) begin
+        op = update_op(q, k);
+        live.l[q][op.row] = note_read(live.l[q][op.row], op.issue);
+        if (op.rhs) begin
+          live.z[q]      = note_read(live.z[q], op.issue);
+          live.b[op.row] = note_read(live.b[op.row], op.issue + 1);
+          live.b[op.row] = note_write(live.b[op.row], op.issue + UpdLatency);
+        end else begin
+          live.l[q][op.col]      = note_read(live.l[q][op.col], op.issue);
+          live.a[op.row][op.col] = note_read(live.a[op.row][op.col], op.issue + 1);
+          live.a[op.row][op.col] = note_write(live.a[op.row][op.col], op.issue + UpdLatency);
+        end
+      end
+    end
+
+    // forward substitution
+    live.z[0] = note_read(live.z[0], subst_issue(0));
+    for (int j = 0; j < DimMax; j++) begin
+      if (j > 0) begin
+        live.acc[j] = note_read(live.acc[j], subst_issue(j));
+      end
+      live.s[j] = note_write(live.s[j], subst_issue(j) + SclLatency);
+      live.s[j] = note_read(live.s[j], OutCycle);
+    end
+    for (int i = 1; i < DimMax; i++) begin
+      for (int j = 0; j < i; j++) begin
+        op = subst_op(i, j);
+        live.l[i][j] = note_read(live.l[i][j], op.issue);
+        live.s[j]    = note_read(live.s[j], op.issue);
+        if (op.rhs) begin
+          live.z[i] = note_read(live.z[i], op.issue + 1);
+        end else begin
+          live.acc[i] = note_read(live.acc[i], op.issue + 1);
+        end
+        live.acc[i] = note_write(live.acc[i], op.issue + UpdLatency);
+      end
+    end
+
+    // output factor
+    for (int k = 0; k < LowerN; k++) begin
+      op = sigma_op(k);
+      live.sigma = note_read(live.sigma, op.issue);
+      live.l[op.row][op.col] = note_read(live.l[op.row][op.col], op.issue);
+      live.f[op.row][op.col] = note_write(live.f[op.row][op.col], op.issue + SclLatency);
+      live.f[op.row][op.col] = note_read(live.f[op.row][op.col], OutCycle);
+    end
+    return live;
+  endfunction
+
+  // all ones on the entries that slot must hold
+  function automatic chol_rec_t live_mask(input rec_live_t live, input int unsigned slot);
+    chol_rec_t mask = '0;
+    mask.side  = live_in_slot(live.side, slot) ? '1 : '0;
+    mask.sigma = live_in_slot(live.sigma, slot) ? '1 : '0;
+    for (int i = 0; i < DimMax; i++) begin
+      mask.b[i]   = live_in_slot(live.b[i], slot) ? '1 : '0;
+      mask.r[i]   = live_in_slot(live.r[i], slot) ? '1 : '0;
+      mask.z[i]   = live_in_slot(live.z[i], slot) ? '1 : '0;
+      mask.acc[i] = live_in_slot(live.acc[i], slot) ? '1 : '0;
+      mask.s[i]   = live_in_slot(live.s[i], slot) ? '1 : '0;
+      for (int j = 0; j < DimMax; j++) begin
+        mask.a[i][j] = live_in_slot(live.a[i][j], slot) ? '1 : '0;
+        mask.l[i][j] = live_in_slot(live.l[i][j], slot) ? '1 : '0;
+        mask.f[i][j] = live_in_slot(live.f[i][j], slot) ? '1 : '0;
+      end
+    end
+    return mask;
+  endfunction
+
 endpackage
