@@ -523,8 +523,30 @@ matrix a and the right-hand side b, which the column stages update in place,
 then r, l, z, the substitution sums, s^ and the output factor. Each stage reads
 its operands from the record slot that holds the vector in that cycle and
 writes its results back into it, so no value needs its own delay chain.
-Every field is registered in every slot, including the slots after its last
-reader.
+
+Each entry of the record is held only in the slots from its first write to its
+last read. The function ``record_live`` of ``mzd_chol_pkg.sv`` finds these
+ranges at elaboration by walking the same schedule functions that place the
+operations. An entry outside its range reads as zero, so synthesis removes the
+registers behind it. The ranges are listed in the following table, in slots of
+8 cycles counted from acceptance.
+
+=============  =========================================  =============================================
+Record field   Held from                                  Held until
+=============  =========================================  =============================================
+side           slot 0                                     slot 12, the output register
+sigma          slot 0                                     slot 8, the last output scaling product
+a[q][p], b[q]  slot 0                                     the scale of l[q][p] or z_q in column q
+r[q]           the column q stage                         slot 12, where the pivot flag is read
+l[q][p]        the scale of l[q][p] in column q           its last row sum or output scaling product
+z[q]           the scale of z_q in column q               its read by the forward substitution
+acc[i]         the first row sum of row i (slot 8)        the scale of s^_i (slot 12 at most)
+s[j]           the scale of s^_j (slot 8 to 12)           slot 12
+f[q][p]        its output scaling product (slot 8 or 9)   slot 12
+=============  =========================================  =============================================
+
+Entries above the diagonal of a, l and f are never held, and neither is
+acc[0], because row 0 has no sum.
 
 The pipeline has one stage per pivot column, from level 7 down to level 0,
 followed by the forward substitution and the output scaling. Column q reads its

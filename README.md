@@ -109,7 +109,7 @@ placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
 |---|---|---|---|
 | mzd_prep | 201,851 | 23,961 | 895 |
 | mzd_order | 225,148 | 29,438 | 1,097 |
-| mzd_chol | 471,158 | 62,287 | 938 |
+| mzd_chol, before the vector record was trimmed | 471,158 | 62,287 | 938 |
 | mzd_tree, before the level stage changes | 1,393,439 | 173,360 | 1,084 |
 | mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 |
 | mzd_llr | 70,620 | 14,453 | 107 |
@@ -147,5 +147,5 @@ yet built or a weakness that a test or a reading found.
 - An engine read port takes about five cycles to deliver the first beat of a job. The steady-state check of `unit:ingress` starts 24 cycles after a request is accepted; that window was set after a first, shorter one failed.
 - The top-level testbench checks the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
-- mzd_chol is larger than the generated design it replaced (471,158 cells and 62,287 um2 against 357,156 and 46,335, `make synth SYNTH_TOP=mzd_chol`). Its vector record registers every field in all 13 slots, and synthesis keeps 45,811 flip-flops in the unit's top level, because a register that holds its own value between writes never looks unused. Masking each field to the slots between its first write and its last read is not done.
+- mzd_chol was synthesized only before its vector record was trimmed (471,158 cells and 62,287 um2 against 357,156 and 46,335 for the generated design it replaced, `make synth SYNTH_TOP=mzd_chol`). At that point every field was held in all 13 slots, and synthesis kept 45,811 flip-flops in the unit's top level. Each record entry is now held only in the slots from its first write to its last read. Counted as the summed width of the flip-flop cells after `yosys -p "read_slang <sources of dv/unit/chol/unit.mk without the testbench> --top mzd_chol -DSYNTHESIS; proc; opt -fast"`, the unit went from 87,998 to 32,154 flip-flop bits. Its cells, area and slack after the change are not measured.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
