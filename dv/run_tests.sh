@@ -2,36 +2,91 @@
 # =============================================================================
 # run_tests.sh : run unit and top-level tests, print the tally
 # =============================================================================
-# Each argument is unit:<name>[/<target>] or top:<test>. Tests listed in
-# dv/known_failures.txt are run and reported but do not fail the tally.
+# Each argument is unit:<name>[/<target>], top:<test> or corner:<build>. Tests
+# listed in dv/known_failures.txt are run and reported but do not fail the
+# tally. With --one, a single test runs, its log goes to stdout and the exit
+# status is its verdict. COVERAGE=1 builds with coverage and leaves one data
+# folder per test under <build>/coverage.
 set -uo pipefail
+one=0
+if [ "${1:-}" = --one ]; then
+  one=1
+  shift
+fi
 build="$1"
 shift
 jobs="${MZD_JOBS:-4}"
+export COVERAGE="${COVERAGE:-0}"
 mkdir -p "$build/logs"
+
+log_of() {
+  local kind="${2%%:*}" name="${2#*:}"
+  echo "$1/logs/${kind}_${name//\//_}.log"
+}
 
 run_one() {
   local build="$1" id="$2"
   local kind="${id%%:*}" name="${id#*:}"
-  local log="$build/logs/${kind}_${name//\//_}.log"
+  local log
+  log=$(log_of "$build" "$id")
+  local coverage=()
+  if [ "$COVERAGE" = 1 ]; then
+    local data
+    data="$(realpath -m "$build/coverage/${kind}_${name//\//_}")"
+    rm -rf "$data"
+    mkdir -p "$data"
+    coverage=(COVERAGE=1 COVERAGE_DIR="$data")
+  fi
   if [ "$kind" = unit ]; then
     local unit="${name%%/*}" target=""
     [ "$unit" != "$name" ] && target="${name#*/}"
-    make --no-print-directory -f "dv/unit/$unit/unit.mk" BUILD="$build/unit/$unit" $target \
-      >"$log" 2>&1
+    make --no-print-directory -f "dv/unit/$unit/unit.mk" BUILD="$build/unit/$unit" \
+      "${coverage[@]}" $target >"$log" 2>&1
   elif [ "$kind" = corner ]; then
     local values=(${name//_/ })
     make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb_$name" CORNER="$name" \
-      TEST="corner_${values[1]}_${values[2]}" run >"$log" 2>&1
+      TEST="corner_${values[1]}_${values[2]}" "${coverage[@]}" run >"$log" 2>&1
   else
     local target=run
     # accuracy cases are scored after the run
     case "$name" in accuracy_*) target=accuracy ;; esac
-    make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" TEST="$name" $target >"$log" 2>&1
+    make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" TEST="$name" "${coverage[@]}" \
+      $target >"$log" 2>&1
   fi
   echo $? >"$log.status"
 }
-export -f run_one
+export -f log_of run_one
+
+# a test passes on exit status 0 with a PASS line and no FAIL line
+test_passed() {
+  local log
+  log=$(log_of "$1" "$2")
+  local status
+  status=$(cat "$log.status" 2>/dev/null || echo 1)
+  [ "$status" -eq 0 ] && ! grep -q '^FAIL' "$log" && grep -q '^PASS' "$log"
+}
+
+# one test; with coverage its line in the test list is replaced
+if [ $one = 1 ]; then
+  run_one "$build" "$1"
+  cat "$(log_of "$build" "$1")"
+  test_passed "$build" "$1"
+  verdict=$?
+  if [ "$COVERAGE" = 1 ]; then
+    list="$build/coverage/tests.txt"
+    touch "$list"
+    grep -v "^$1 " "$list" >"$list.new"
+    if [ $verdict = 0 ]; then echo "$1 PASS"; else echo "$1 FAIL"; fi >>"$list.new"
+    mv "$list.new" "$list"
+  fi
+  exit $verdict
+fi
+
+# a full run replaces every data folder and lists its tests for the report
+if [ "$COVERAGE" = 1 ]; then
+  rm -rf "$build/coverage"
+  mkdir -p "$build/coverage"
+fi
 
 units=()
 tops=()
@@ -44,7 +99,8 @@ done
 
 # the top-level binary builds once, alongside the unit tests
 if [ ${#tops[@]} -gt 0 ]; then
-  make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" build >"$build/logs/top_build.log" 2>&1 &
+  make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" COVERAGE="$COVERAGE" build \
+    >"$build/logs/top_build.log" 2>&1 &
   top_build=$!
 fi
 printf '%s\n' "${units[@]}" | xargs -r -P "$jobs" -I{} bash -c 'run_one "$0" "$1"' "$build" {}
@@ -64,11 +120,8 @@ passed=0
 failed=0
 known_failed=0
 for id in "$@"; do
-  kind="${id%%:*}"
-  name="${id#*:}"
-  log="$build/logs/${kind}_${name//\//_}.log"
-  status=$(cat "$log.status" 2>/dev/null || echo 1)
-  if [ "$status" -eq 0 ] && ! grep -q '^FAIL' "$log" && grep -q '^PASS' "$log"; then
+  log=$(log_of "$build" "$id")
+  if test_passed "$build" "$id"; then
     echo "PASS $id"
     grep '^FIGURE' "$log" | sed 's/^/    /'
     passed=$((passed + 1))
@@ -81,6 +134,12 @@ for id in "$@"; do
     failed=$((failed + 1))
   fi
 done
+
+if [ "$COVERAGE" = 1 ]; then
+  for id in "$@"; do
+    if test_passed "$build" "$id"; then echo "$id PASS"; else echo "$id FAIL"; fi
+  done >"$build/coverage/tests.txt"
+fi
 
 echo "known failures: $known_failed"
 echo "$passed passed, $failed failed"

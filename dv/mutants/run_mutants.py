@@ -5,7 +5,8 @@
 """Runs the rows of mutants.tsv whose unit is listed in enabled_units.txt.
 
 Each mutant is applied to a copy of rtl/, dv/ and sw/ in the build folder and run
-against its test. A mutant is killed when its test reports FAIL, an assertion
+against its test through dv/run_tests.sh, so any test id of make test can kill
+it. A mutant is killed when its test reports FAIL, an assertion
 fires or the testbench watchdog expires. A build error or a wall-clock time-out
 is no kill and fails the run. A survivor fails the run unless waivers.tsv names
 it with a reason.
@@ -59,14 +60,7 @@ def run_row(build, row, enabled, waived):
     if not apply(copy_root, file_name, int(line_number), old, new):
         print(f"BROKEN {identifier}: line '{old}' not found in {file_name}", flush=True)
         return "broken", identifier
-    kind_name, target = test.split(":")
-    if kind_name == "unit":
-        unit_name, _, make_target = target.partition("/")
-        command = ["make", "-f", f"dv/unit/{unit_name}/unit.mk", "BUILD=build/unit"]
-        if make_target:
-            command.append(make_target)
-    else:
-        command = ["make", "-f", "dv/tb/tb.mk", "BUILD=build/tb", f"TEST={target}"]
+    command = ["bash", "dv/run_tests.sh", "--one", "build", test]
     log_path = os.path.join(copy_root, "mutant.log")
     try:
         with open(log_path, "w") as log:

@@ -2,6 +2,7 @@
 # unit.mk : Cholesky unit testbench against numpy.linalg
 # =============================================================================
 BUILD ?= build/unit/chol
+include dv/coverage/coverage.mk
 SRCS  := rtl/pkg/mzd_pkg.sv rtl/common/mzd_fifo.sv \
          rtl/engine/mzd_chol_pkg.sv rtl/engine/mzd_chol_sched_pkg.sv \
          rtl/engine/mzd_chol_rsqrt_rom.sv rtl/engine/mzd_chol_rsqrt.sv \
@@ -11,7 +12,8 @@ SRCS  := rtl/pkg/mzd_pkg.sv rtl/common/mzd_fifo.sv \
 
 .PHONY: run
 run: $(BUILD)/Vtb_chol $(BUILD)/chol_tests.txt
-	$(BUILD)/Vtb_chol +verilator+rand+reset+2 +verilator+seed+11 +build=$(BUILD)
+	$(BUILD)/Vtb_chol +verilator+rand+reset+2 +verilator+seed+11 +build=$(BUILD) \
+	  $(call coverage_file,chol)
 
 $(BUILD)/chol_tests.txt: dv/unit/chol/gen_chol.py
 	mkdir -p $(BUILD)
@@ -20,5 +22,5 @@ $(BUILD)/chol_tests.txt: dv/unit/chol/gen_chol.py
 $(BUILD)/Vtb_chol: $(SRCS)
 	mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-	  --top-module tb_chol -Mdir $(BUILD) -o Vtb_chol $(SRCS) >$(BUILD)/build.log 2>&1 \
+	  $(COVERAGE_FLAGS) --top-module tb_chol -Mdir $(BUILD) -o Vtb_chol $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

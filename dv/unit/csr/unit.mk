@@ -2,12 +2,13 @@
 # unit.mk : register block testbench
 # =============================================================================
 BUILD ?= build/unit/csr
+include dv/coverage/coverage.mk
 CC    ?= cc
 SRCS  := rtl/pkg/mzd_pkg.sv rtl/csr/mzd_csr.sv dv/unit/csr/tb_csr.sv
 
 .PHONY: run
 run: $(BUILD)/Vtb_csr
-	$(BUILD)/Vtb_csr +verilator+rand+reset+2 +verilator+seed+7
+	$(BUILD)/Vtb_csr +verilator+rand+reset+2 +verilator+seed+7 $(call coverage_file,csr)
 
 # the testbench takes its register map from the software header
 $(BUILD)/mzd_regs.svh: sw/include/mzd_regs.h dv/unit/csr/mzd_regs_sv.c
@@ -17,5 +18,5 @@ $(BUILD)/mzd_regs.svh: sw/include/mzd_regs.h dv/unit/csr/mzd_regs_sv.c
 
 $(BUILD)/Vtb_csr: $(SRCS) $(BUILD)/mzd_regs.svh
 	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-	  +incdir+$(BUILD) --top-module tb_csr -Mdir $(BUILD) -o Vtb_csr $(SRCS) >$(BUILD)/build.log 2>&1 \
+	  $(COVERAGE_FLAGS) +incdir+$(BUILD) --top-module tb_csr -Mdir $(BUILD) -o Vtb_csr $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

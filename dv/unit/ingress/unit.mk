@@ -3,6 +3,7 @@
 # =============================================================================
 
 BUILD ?= build/unit/ingress
+include dv/coverage/coverage.mk
 
 INGRESS_RTL := rtl/pkg/mzd_pkg.sv \
                rtl/common/mzd_fifo.sv \
@@ -19,7 +20,7 @@ INGRESS_TB  := dv/unit/ingress/tb_mzd_ingress.sv
 INGRESS_BIN := $(BUILD)/obj/Vtb_mzd_ingress
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \
-                   -x-assign unique -x-initial unique
+                   -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 
 .PHONY: all run
 all: run
@@ -30,5 +31,5 @@ $(INGRESS_BIN): $(INGRESS_RTL) $(INGRESS_TB)
 	  $(INGRESS_RTL) $(INGRESS_TB) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
 run: $(INGRESS_BIN)
-	$(INGRESS_BIN) +verilator+rand+reset+2 > $(BUILD)/run.log 2>&1; \
+	$(INGRESS_BIN) +verilator+rand+reset+2 $(call coverage_file,ingress) > $(BUILD)/run.log 2>&1; \
 	  status=$$?; cat $(BUILD)/run.log; exit $$status

@@ -3,6 +3,7 @@
 # =============================================================================
 
 BUILD ?= build/unit/llr
+include dv/coverage/coverage.mk
 
 LLR_RTL := rtl/pkg/mzd_pkg.sv \
            rtl/common/mzd_fifo.sv \
@@ -15,7 +16,7 @@ LLR_TB  := dv/unit/llr/tb_mzd_llr.sv
 LLR_GEN := dv/unit/llr/gen_llr_vectors.py
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \
-                   -x-assign unique -x-initial unique
+                   -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 
 .PHONY: all run
 all: run
@@ -37,6 +38,7 @@ $(BUILD)/k%/obj/Vtb_mzd_llr: $(LLR_RTL) $(LLR_TB)
 run_k%: $(BUILD)/k%/vec/counts.hex $(BUILD)/k%/obj/Vtb_mzd_llr
 	@echo "mzd_llr unit test, K_MAX $*"
 	$(BUILD)/k$*/obj/Vtb_mzd_llr +verilator+rand+reset+2 +vec_dir=$(BUILD)/k$*/vec \
+	  $(call coverage_file,llr_k$*) \
 	  > $(BUILD)/k$*/run.log 2>&1; status=$$?; cat $(BUILD)/k$*/run.log; exit $$status
 
 run: $(LLR_KMAX:%=run_k%)

@@ -3,6 +3,7 @@
 # =============================================================================
 
 BUILD   ?= build/unit/order
+include dv/coverage/coverage.mk
 PYTHON  ?= python3
 FIXTURE := dv/tests/fixtures/worked_example.json
 
@@ -20,7 +21,7 @@ TB  := dv/unit/order/tb_order.sv
 SIM := $(BUILD)/obj/Vtb_order
 
 VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-          --top-module tb_order -Mdir $(BUILD)/obj
+          $(COVERAGE_FLAGS) --top-module tb_order -Mdir $(BUILD)/obj
 
 .PHONY: all run run-printed vectors
 
@@ -35,9 +36,9 @@ $(SIM): $(RTL) $(TB)
 	verilator $(VFLAGS) $(RTL) $(TB) > $(BUILD)/verilator.log 2>&1 || (cat $(BUILD)/verilator.log; exit 1)
 
 run: vectors $(SIM)
-	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_main.txt
+	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_main.txt $(call coverage_file,order)
 
 # The worked example with H and y exactly as printed runs on its own, so that
 # its result stands apart from the corrected example.
 run-printed: vectors $(SIM)
-	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_printed.txt
+	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_printed.txt $(call coverage_file,order_printed)

@@ -3,6 +3,7 @@
 # =============================================================================
 
 BUILD ?= build/unit/sched
+include dv/coverage/coverage.mk
 
 SCHED_RTL := rtl/pkg/mzd_pkg.sv \
              rtl/common/mzd_fifo.sv \
@@ -22,7 +23,7 @@ all: run
 $(BUILD)/obj/Vtb_mzd_sched: $(SCHED_RTL) $(SCHED_TB) dv/unit/sched/tb_mzd_sched_tests.svh
 	mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-	  -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(BUILD)/obj $(SCHED_RTL) $(SCHED_TB)
+	  $(COVERAGE_FLAGS) -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(BUILD)/obj $(SCHED_RTL) $(SCHED_TB)
 
 run: $(BUILD)/obj/Vtb_mzd_sched
-	$(BUILD)/obj/Vtb_mzd_sched +verilator+rand+reset+2
+	$(BUILD)/obj/Vtb_mzd_sched +verilator+rand+reset+2 $(call coverage_file,sched)

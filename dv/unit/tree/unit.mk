@@ -2,6 +2,7 @@
 # unit.mk : K-best search testbench at k_max 16, 32 and 4
 # =============================================================================
 BUILD  ?= build/unit/tree
+include dv/coverage/coverage.mk
 PYTHON ?= python3
 KMAXES := 16 32 4
 
@@ -12,13 +13,14 @@ TB  := dv/unit/tree/tb_tree.sv
 GEN := dv/unit/tree/gen_tree.py dv/unit/tree/tree_model.py
 
 VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-          --top-module tb_tree
+          --top-module tb_tree $(COVERAGE_FLAGS)
 
 .PHONY: run
 run: $(foreach k,$(KMAXES),run-k$(k))
 
 run-k%: $(BUILD)/k%/obj/Vtb_tree $(BUILD)/k%/vectors/counts.txt
-	$(BUILD)/k$*/obj/Vtb_tree +verilator+rand+reset+2 +dir=$(BUILD)/k$*/vectors
+	$(BUILD)/k$*/obj/Vtb_tree +verilator+rand+reset+2 +dir=$(BUILD)/k$*/vectors \
+	  $(call coverage_file,tree_k$*)
 
 $(BUILD)/k%/vectors/counts.txt: $(GEN)
 	mkdir -p $(BUILD)/k$*/vectors
