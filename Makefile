@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and synthesis of Manzini-MIMO
+# Makefile : lint, test, coverage, elab and synthesis of Manzini-MIMO
 # =============================================================================
 
 BUILD      ?= build
@@ -10,10 +10,10 @@ TOP        := mzd_top
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qam accuracy_64qam \
               multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
-              reset_midtraffic throughput_64qam fairness start_latency weight_change
+              reset_midtraffic throughput_64qam fairness start_latency weight_change cover_points
 EXTRA_TESTS := unit:order/run-printed corner:1_4_4_1 corner:8_16_32_4
 
-.PHONY: all lint test elab synth mutants model clean
+.PHONY: all lint test coverage elab synth mutants model clean
 
 all: lint test elab
 
@@ -36,8 +36,19 @@ lint:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+# COVERAGE=1 builds every test with coverage in a folder of its own
+COVERAGE   ?= 0
+TEST_BUILD := $(BUILD)$(if $(filter 1,$(COVERAGE)),/cov)
+
 test:
-	bash dv/run_tests.sh $(BUILD) $(addprefix unit:,$(UNIT_TESTS)) $(addprefix top:,$(TOP_TESTS)) $(EXTRA_TESTS)
+	COVERAGE=$(COVERAGE) bash dv/run_tests.sh $(TEST_BUILD) $(addprefix unit:,$(UNIT_TESTS)) \
+	    $(addprefix top:,$(TOP_TESTS)) $(EXTRA_TESTS)
+
+# -----------------------------------------------------------------------------
+# Coverage of the last make test COVERAGE=1
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage/report.py $(BUILD)/cov/coverage
 
 test-unit-%:
 	$(MAKE) -f dv/unit/$*/unit.mk BUILD=$(BUILD)/unit/$*

@@ -10,6 +10,7 @@ import sys
 
 import numpy as np
 
+import mzd_cases_cover as cover
 import mzd_cases_multi as multi
 import mzd_model as mm
 
@@ -461,12 +462,13 @@ def main():
     parser.add_argument("--case", required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    if args.case in multi.CASES:
-        records, notes = multi.build(args.case, args.out)
-        for line in notes:
-            print(line)
-        print("%s: %d records written to %s" % (args.case, records, args.out))
-        return
+    for group in (multi, cover):
+        if args.case in group.CASES:
+            records, notes = group.build(args.case, args.out)
+            for line in notes:
+                print(line)
+            print("%s: %d records written to %s" % (args.case, records, args.out))
+            return
     if args.case.startswith("corner_") and args.case[7:8].isdigit():
         # corner_<NR_MAX>_<K_MAX>, with a fixed seed of its own
         nr_max, k_max = (int(value) for value in args.case.split("_")[1:3])

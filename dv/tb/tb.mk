@@ -7,19 +7,22 @@ TEST   ?= smoke_qpsk
 SEED   ?= 1
 FLIST  ?= rtl/mzd.f
 PYTHON ?= python3
+include dv/coverage/coverage.mk
 
 # Modules are not inlined, so the engines and level stages share their code
 VERILATOR_FLAGS = --cc --exe --main --timing --assert -Wno-fatal \
                   -x-assign unique -x-initial unique --top-module tb_top \
-                  --timescale 1ns/1ps +incdir+dv/tb -fno-inline --output-groups 0
+                  --timescale 1ns/1ps +incdir+dv/tb -fno-inline --output-groups 0 \
+                  $(COVERAGE_FLAGS)
 JOBS ?= $(shell nproc)
 
 TB_SOURCES = dv/tb/mzd_axis_src_bfm.sv \
+             dv/tb/tb_cover.sv \
              dv/tb/mzd_axis_sink_bfm.sv \
              dv/tb/mzd_axil_bfm.sv \
              dv/tb/tb_top.sv
 
-TB_INCLUDES = dv/tb/tb_tests_multi.svh
+TB_INCLUDES = dv/tb/tb_tests_multi.svh dv/tb/tb_tests_cover.svh
 
 # multi-cell, recovery and measurement tests
 MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
@@ -42,7 +45,7 @@ CASE_DIR = $(BUILD)/cases/$(TEST)
 
 run: $(SIM) cases
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) \
-	    +CASE_DIR=$(CASE_DIR)
+	    +CASE_DIR=$(CASE_DIR) $(call coverage_file,$(TEST))
 
 build: $(SIM)
 

@@ -121,6 +121,18 @@ module tb_top;
       .rsp_i (axil_rsp)
   );
 
+  tb_cover #(
+      .Cfg(Cfg)
+  ) u_cover (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .in_req_i  (in_req),
+      .out_req_i (out_req),
+      .out_rsp_i (out_rsp),
+      .axil_req_i(axil_req),
+      .axil_rsp_i(axil_rsp)
+  );
+
   // ===========================================================================
   // Failure reporting
   // ===========================================================================
@@ -572,6 +584,7 @@ module tb_top;
   endtask
 
   `include "tb_tests_multi.svh"
+  `include "tb_tests_cover.svh"
 
   initial begin
     int seed;
@@ -587,6 +600,7 @@ module tb_top;
       "smoke_qpsk", "corner_cases", "corner_4_4", "corner_16_32": test_smoke_qpsk();
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
+      "cover_points": test_cover_points();
       default: run_multi_test(test_name);
     endcase
     finish_test();
