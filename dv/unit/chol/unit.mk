@@ -3,6 +3,7 @@
 # =============================================================================
 BUILD ?= build/unit/chol
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 SRCS  := rtl/pkg/mzd_pkg.sv rtl/common/mzd_fifo.sv \
          rtl/engine/mzd_chol_pkg.sv rtl/engine/mzd_chol_sched_pkg.sv \
          rtl/engine/mzd_chol_rsqrt_rom.sv rtl/engine/mzd_chol_rsqrt.sv \
@@ -21,6 +22,6 @@ $(BUILD)/chol_tests.txt: dv/unit/chol/gen_chol.py
 
 $(BUILD)/Vtb_chol: $(SRCS)
 	mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
 	  $(COVERAGE_FLAGS) --top-module tb_chol -Mdir $(BUILD) -o Vtb_chol $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

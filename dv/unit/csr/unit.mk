@@ -3,6 +3,7 @@
 # =============================================================================
 BUILD ?= build/unit/csr
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 CC    ?= cc
 SRCS  := rtl/pkg/mzd_pkg.sv rtl/csr/mzd_csr.sv dv/unit/csr/tb_csr.sv
 
@@ -17,6 +18,6 @@ $(BUILD)/mzd_regs.svh: sw/include/mzd_regs.h dv/unit/csr/mzd_regs_sv.c
 	$(BUILD)/mzd_regs_sv > $@
 
 $(BUILD)/Vtb_csr: $(SRCS) $(BUILD)/mzd_regs.svh
-	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
 	  $(COVERAGE_FLAGS) +incdir+$(BUILD) --top-module tb_csr -Mdir $(BUILD) -o Vtb_csr $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

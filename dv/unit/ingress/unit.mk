@@ -4,6 +4,7 @@
 
 BUILD ?= build/unit/ingress
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 
 INGRESS_RTL := rtl/pkg/mzd_pkg.sv \
                rtl/common/mzd_fifo.sv \
@@ -19,7 +20,7 @@ INGRESS_RTL := rtl/pkg/mzd_pkg.sv \
 INGRESS_TB  := dv/unit/ingress/tb_mzd_ingress.sv
 INGRESS_BIN := $(BUILD)/obj/Vtb_mzd_ingress
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
                    -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 
 .PHONY: all run

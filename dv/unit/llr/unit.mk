@@ -4,6 +4,7 @@
 
 BUILD ?= build/unit/llr
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 
 LLR_RTL := rtl/pkg/mzd_pkg.sv \
            rtl/common/mzd_fifo.sv \
@@ -15,7 +16,7 @@ LLR_RTL := rtl/pkg/mzd_pkg.sv \
 LLR_TB  := dv/unit/llr/tb_mzd_llr.sv
 LLR_GEN := dv/unit/llr/gen_llr_vectors.py
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
                    -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 
 .PHONY: all run

@@ -4,6 +4,7 @@
 
 BUILD   ?= build/unit/order
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 PYTHON  ?= python3
 FIXTURE := dv/tests/fixtures/worked_example.json
 
@@ -20,7 +21,7 @@ RTL := rtl/pkg/mzd_pkg.sv \
 TB  := dv/unit/order/tb_order.sv
 SIM := $(BUILD)/obj/Vtb_order
 
-VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
           $(COVERAGE_FLAGS) --top-module tb_order -Mdir $(BUILD)/obj
 
 .PHONY: all run run-printed vectors

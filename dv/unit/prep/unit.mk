@@ -3,6 +3,7 @@
 # =============================================================================
 BUILD ?= build/unit/prep
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 SRCS  := rtl/pkg/mzd_pkg.sv rtl/common/mzd_fifo.sv rtl/prep/mzd_prep_pkg.sv \
          rtl/prep/mzd_prep_seed_rom.sv rtl/prep/mzd_prep_prog_rom.sv \
          rtl/prep/mzd_prep_mul.sv rtl/prep/mzd_prep_recip.sv rtl/prep/mzd_prep_gram.sv \
@@ -19,6 +20,6 @@ $(BUILD)/prep_vectors.txt: dv/unit/prep/gen_prep_vectors.py
 
 $(BUILD)/Vtb_prep: $(SRCS)
 	mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
 	  $(COVERAGE_FLAGS) --top-module tb_prep -Mdir $(BUILD) -o Vtb_prep $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

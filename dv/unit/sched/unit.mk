@@ -4,6 +4,7 @@
 
 BUILD ?= build/unit/sched
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 
 SCHED_RTL := rtl/pkg/mzd_pkg.sv \
              rtl/common/mzd_fifo.sv \
@@ -22,7 +23,7 @@ all: run
 
 $(BUILD)/obj/Vtb_mzd_sched: $(SCHED_RTL) $(SCHED_TB) dv/unit/sched/tb_mzd_sched_tests.svh
 	mkdir -p $(BUILD)
-	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
 	  $(COVERAGE_FLAGS) -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(BUILD)/obj $(SCHED_RTL) $(SCHED_TB)
 
 run: $(BUILD)/obj/Vtb_mzd_sched

@@ -3,6 +3,7 @@
 # =============================================================================
 BUILD  ?= build/unit/tree
 include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 PYTHON ?= python3
 KMAXES := 16 32 4
 
@@ -12,7 +13,7 @@ RTL := rtl/pkg/mzd_pkg.sv rtl/common/mzd_fifo.sv rtl/engine/mzd_tree_pkg.sv \
 TB  := dv/unit/tree/tb_tree.sv
 GEN := dv/unit/tree/gen_tree.py dv/unit/tree/tree_model.py
 
-VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
           --top-module tb_tree $(COVERAGE_FLAGS)
 
 .PHONY: run
