@@ -46,12 +46,19 @@ NumPy, and for synthesis the OpenROAD flow with its ASAP7 platform in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
+| `make test COVERAGE=1` | the same tests built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
+| `make coverage` | merges the data of `make test COVERAGE=1` with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, then every cover point of `dv/tb/tb_cover.sv`. It fails below 90 % lines or branches, on a cover point not hit, or when data is missing. Partial figures are under Measured Results. |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30) |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz |
 
-The test command of continuous integration is `make test`, called from
-`.ci/run` with `make lint`, `make elab` and `make mutants`.
+The test command of continuous integration is `make test COVERAGE=1`,
+called from `.ci/run` after `make lint` and followed by `make elab`,
+`make coverage` and `make mutants`. The tests therefore run once, and the
+coverage report reads their data. A line that no test can reach by design
+may be excluded only in `dv/coverage/exclusions.txt`, with its reason, and the
+file lists none yet. A failing run writes no coverage data, so the known
+failures add nothing to the figures.
 
 ## Features
 
@@ -91,6 +98,9 @@ The targets are those of the requirements.
 | Cholesky interval | back to back, job switches | 8 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM, 256-QAM | 8, 8, 16 cycles | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111 cycles per tile | 128 | `make test-unit-prep` |
+| Line coverage of `rtl/` | unit tests without `unit:tree`, no top-level test | 98.4 % (1,164 of 1,183 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.5 % (853 of 866 points) | 90 % | `make coverage` |
+| Cover points of `dv/tb/tb_cover.sv` | no data, no top-level test ran with coverage | not measured | every point hit | `make coverage` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
 channels with variance 0.5 per real dimension.
@@ -122,7 +132,8 @@ yet built or a weakness that a test or a reading found.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone takes 84 minutes and 1.39 million cells per engine, so the whole build needs several hours. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
-- The coverage and formal targets are not built yet: no line, branch or cover-point figures and no SymbiYosys proofs exist.
+- The formal target is not built yet: no SymbiYosys proofs exist.
+- `make coverage` has no full figures yet. The unit tests ran with coverage, but the coverage build of the top-level testbench did not finish on a loaded machine, so no top-level test, build corner or cover point of `dv/tb/tb_cover.sv` has data, and the directed test `top:cover_points` has not run.
 - In the top-level cases every 256-QAM tile uses REUSE_ORDER, because almost no 256-QAM vector clears the ordering margin of the stimulus writer. MMSE ordering at 256-QAM is tested in `unit:order` only.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
