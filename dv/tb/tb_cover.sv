@@ -77,7 +77,7 @@ module tb_cover
     x_mod_nt: cross cp_mod, cp_nt;
     cp_k: coverpoint job_k {
       bins one = {1};
-      bins middle = {[2 : KMax-1]};
+      bins middle = {[2 : KMax - 1]};
       bins k_max = {KMax};
     }
     cp_order: coverpoint job_order {
@@ -204,8 +204,8 @@ module tb_cover
   logic [NumEngines-1:0] prior_full_pos;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
-    logic [BitsMax-1:0] used_bits;
-    mzd_tree_vec_t      tree_vec;
+    logic          [BitsMax-1:0] used_bits;
+    mzd_tree_vec_t               tree_vec;
 
     // a kept bit of the record that found no counter-hypothesis takes the clip
     always_comb begin
@@ -244,11 +244,11 @@ module tb_cover
     logic [LlrW-1:0]      clip;
   } job_cfg_t;
 
-  job_cfg_t        last_cfg    [NumCells];
-  logic            have_last   [NumCells];
-  int unsigned     since_release;
-  int unsigned     since_traffic;
-  logic            rst_seen;
+  job_cfg_t    last_cfg      [NumCells];
+  logic        have_last     [NumCells];
+  int unsigned since_release;
+  int unsigned since_traffic;
+  logic        rst_seen;
 
   always @(posedge clk_i) begin
     mzd_job_t job;
@@ -267,7 +267,7 @@ module tb_cover
 
         cfg = '{job.bits_axis_m1, job.k, job.order_complex, job.clip};
         if (have_last[job.cell_id] && last_cfg[job.cell_id] != cfg) note_event(EvConfigChange);
-        last_cfg[job.cell_id] = cfg;
+        last_cfg[job.cell_id]  = cfg;
         have_last[job.cell_id] = 1'b1;
       end
     end
