@@ -44,17 +44,17 @@ test:
 	COVERAGE=$(COVERAGE) bash dv/run_tests.sh $(TEST_BUILD) $(addprefix unit:,$(UNIT_TESTS)) \
 	    $(addprefix top:,$(TOP_TESTS)) $(EXTRA_TESTS)
 
-# -----------------------------------------------------------------------------
-# Coverage of the last make test COVERAGE=1
-# -----------------------------------------------------------------------------
-coverage:
-	$(PYTHON) dv/coverage/report.py $(BUILD)/cov/coverage
-
 test-unit-%:
 	$(MAKE) -f dv/unit/$*/unit.mk BUILD=$(BUILD)/unit/$*
 
 test-top-%:
 	$(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD)/tb TEST=$* $(if $(filter accuracy_%,$*),accuracy,run)
+
+# -----------------------------------------------------------------------------
+# Coverage of the last make test COVERAGE=1
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage/report.py $(BUILD)/cov/coverage
 
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis
