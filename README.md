@@ -47,7 +47,7 @@ NumPy, and for synthesis the OpenROAD flow with its ASAP7 platform in
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
 | `make test COVERAGE=1` | the same tests built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
-| `make coverage` | merges the data of `make test COVERAGE=1` with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, then every cover point of `dv/tb/tb_cover.sv`. It fails below 90 % lines or branches, on a cover point not hit, or when data is missing. Partial figures are under Measured Results. |
+| `make coverage` | merges the data of `make test COVERAGE=1` with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, then every cover point of `dv/tb/tb_cover.sv`. It fails below 90 % lines or branches, on a cover point not hit, or when data is missing. Its figures are under Measured Results. |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (27 of 30 killed by the first run; the three reset-value survivors are now killed by pipeline assertions, 30 of 30) |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz |
@@ -98,12 +98,29 @@ The targets are those of the requirements.
 | Cholesky interval | back to back, job switches | 8 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM, 256-QAM | 8, 8, 16 cycles | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | unit tests without `unit:tree`, no top-level test | 98.4 % (1,164 of 1,183 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.5 % (853 of 866 points) | 90 % | `make coverage` |
-| Cover points of `dv/tb/tb_cover.sv` | no data, no top-level test ran with coverage | not measured | every point hit | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test` that passes | 98.8 % (1,280 of 1,296 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.4 % (992 of 1,008 points) | 90 % | `make coverage` |
+| Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
 channels with variance 0.5 per real dimension.
+
+The coverage data comes from every test of `make test` except the three known
+failures, which write no data. The table gives the figures of `make coverage`
+per unit. `mzd_top` and `mzd_engine` hold no statement blocks of their own.
+
+| Unit | Line points | Branch points |
+|---|---|---|
+| mzd_chol | 435 of 436, 99.8 % | 49 of 50, 98.0 % |
+| common (FIFO, RAM, reset synchronizer) | 7 of 8, 87.5 % | 16 of 16, 100.0 % |
+| mzd_csr | 66 of 69, 95.7 % | 45 of 46, 97.8 % |
+| mzd_ingress | 89 of 91, 97.8 % | 101 of 102, 99.0 % |
+| mzd_llr | 74 of 74, 100.0 % | 109 of 110, 99.1 % |
+| mzd_order | 117 of 118, 99.2 % | 218 of 218, 100.0 % |
+| mzd_prep | 310 of 316, 98.1 % | 182 of 190, 95.8 % |
+| mzd_sched | 71 of 73, 97.3 % | 136 of 136, 100.0 % |
+| mzd_tree | 111 of 111, 100.0 % | 136 of 140, 97.1 % |
+| Total | 1,280 of 1,296, 98.8 % | 992 of 1,008, 98.4 % |
 
 Slow-corner timing of each unit alone at 320 MHz, after synthesis and before
 placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
@@ -133,7 +150,9 @@ yet built or a weakness that a test or a reading found.
 - The design is large: one K-best engine is about 1.4 million cells before placement, mostly the sort and merge networks of the level stages.
 - mzd_llr meets timing alone by 107 ps before placement on a path from `out_flush_i` through the drain's round robin and the buffer arbitration into the record FIFO count. It is expected to need a register stage after placement.
 - The formal target is not built yet: no SymbiYosys proofs exist.
-- `make coverage` has no full figures yet. The unit tests ran with coverage, but the coverage build of the top-level testbench did not finish on a loaded machine, so no top-level test, build corner or cover point of `dv/tb/tb_cover.sv` has data, and the directed test `top:cover_points` has not run.
+- The coverage figures were printed by `make coverage` over data that `dv/run_tests.sh --one` collected test by test with `COVERAGE=1`. A whole `make test COVERAGE=1` was started twice and stopped on a loaded machine, so its total time and its time without coverage are not measured.
+- `make mutants` has not run in full since each row's test runs through `dv/run_tests.sh --one`. Of the three register-block rows that were run, m08 and m16 were killed and m24 reached the 600-second limit while its testbench was still compiling on a loaded machine.
+- No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
 - In the top-level cases every 256-QAM tile uses REUSE_ORDER, because almost no 256-QAM vector clears the ordering margin of the stimulus writer. MMSE ordering at 256-QAM is tested in `unit:order` only.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
