@@ -58,7 +58,11 @@ called from `.ci/run` after `make lint` and followed by `make elab`,
 coverage report reads their data. A line that no test can reach by design
 may be excluded only in `dv/coverage/exclusions.txt`, with its reason, and the
 file lists none yet. A failing run writes no coverage data, so the known
-failures add nothing to the figures.
+failures add nothing to the figures. Coverage made the simulations slower
+by 29 to 64 % on a shared machine. The simulator wall times in the `make test`
+logs were 17.6 s and 23.8 s for `top:multi_cell`, 4.8 s and 6.5 s for
+`top:smoke_qpsk`, and 69 s and 113 s for `top:accuracy_64qam`, without and
+with coverage.
 
 ## Features
 
