@@ -129,6 +129,18 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  tb_cover #(
+      .Cfg(Cfg)
+  ) u_cover (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .in_req_i  (in_req),
+      .out_req_i (out_req),
+      .out_rsp_i (out_rsp),
+      .axil_req_i(axil_req),
+      .axil_rsp_i(axil_rsp)
+  );
+
   // ===========================================================================
   // Failure reporting
   // ===========================================================================
@@ -581,6 +593,7 @@ module tb_top;
 
   `include "tb_tests_multi.svh"
   `include "tb_tests_fault.svh"
+  `include "tb_tests_cover.svh"
 
   initial begin
     int seed;
@@ -599,6 +612,7 @@ module tb_top;
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
       "isolation_format", "isolation_pivot", "order_256qam": run_fault_test(test_name);
+      "cover_points": test_cover_points();
       default: run_multi_test(test_name);
     endcase
     finish_test();

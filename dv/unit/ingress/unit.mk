@@ -3,6 +3,8 @@
 # =============================================================================
 
 BUILD ?= build/unit/ingress
+include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 
 INGRESS_RTL := rtl/pkg/mzd_pkg.sv \
                rtl/common/mzd_fifo.sv \
@@ -20,8 +22,8 @@ INGRESS_TB  := dv/unit/ingress/tb_mzd_ingress.sv \
                dv/formal/ingress/mzd_ingress_sva.sv
 INGRESS_BIN := $(BUILD)/obj/Vtb_mzd_ingress
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal \
-                   -x-assign unique -x-initial unique
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
+                   -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 
 .PHONY: all run
 all: run
@@ -32,5 +34,5 @@ $(INGRESS_BIN): $(INGRESS_RTL) $(INGRESS_TB)
 	  $(INGRESS_RTL) $(INGRESS_TB) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
 
 run: $(INGRESS_BIN)
-	$(INGRESS_BIN) +verilator+rand+reset+2 > $(BUILD)/run.log 2>&1; \
+	$(INGRESS_BIN) +verilator+rand+reset+2 $(call coverage_file,ingress) > $(BUILD)/run.log 2>&1; \
 	  status=$$?; cat $(BUILD)/run.log; exit $$status

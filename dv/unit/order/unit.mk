@@ -3,6 +3,8 @@
 # =============================================================================
 
 BUILD   ?= build/unit/order
+include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 PYTHON  ?= python3
 FIXTURE := dv/tests/fixtures/worked_example.json
 
@@ -19,8 +21,8 @@ RTL := rtl/pkg/mzd_pkg.sv \
 TB  := dv/unit/order/tb_order.sv
 SIM := $(BUILD)/obj/Vtb_order
 
-VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-          --top-module tb_order -Mdir $(BUILD)/obj
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
+          $(COVERAGE_FLAGS) --top-module tb_order -Mdir $(BUILD)/obj
 
 .PHONY: all run run-printed vectors
 
@@ -35,9 +37,9 @@ $(SIM): $(RTL) $(TB)
 	verilator $(VFLAGS) $(RTL) $(TB) > $(BUILD)/verilator.log 2>&1 || (cat $(BUILD)/verilator.log; exit 1)
 
 run: vectors $(SIM)
-	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_main.txt
+	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_main.txt $(call coverage_file,order)
 
 # The worked example with H and y exactly as printed runs on its own, so that
 # its result stands apart from the corrected example.
 run-printed: vectors $(SIM)
-	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_printed.txt
+	$(SIM) +verilator+rand+reset+2 +stim=$(BUILD)/order_printed.txt $(call coverage_file,order_printed)

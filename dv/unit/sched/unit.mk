@@ -3,6 +3,8 @@
 # =============================================================================
 
 BUILD ?= build/unit/sched
+include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 
 SCHED_RTL := rtl/pkg/mzd_pkg.sv \
              rtl/common/mzd_fifo.sv \
@@ -26,11 +28,11 @@ all: run
 $(BUILD)/obj/Vtb_mzd_sched $(BUILD)/fairness/obj/Vtb_mzd_sched: $(SCHED_RTL) $(SCHED_TB) \
     dv/unit/sched/tb_mzd_sched_tests.svh
 	mkdir -p $(@D)
-	verilator --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-	  -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(@D) $(SCHED_RTL) $(SCHED_TB)
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
+	  $(COVERAGE_FLAGS) -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(@D) $(SCHED_RTL) $(SCHED_TB)
 
 run: $(BUILD)/obj/Vtb_mzd_sched
-	$(BUILD)/obj/Vtb_mzd_sched +verilator+rand+reset+2
+	$(BUILD)/obj/Vtb_mzd_sched +verilator+rand+reset+2 $(call coverage_file,sched)
 
 run-fairness: $(BUILD)/fairness/obj/Vtb_mzd_sched
-	$(BUILD)/fairness/obj/Vtb_mzd_sched +verilator+rand+reset+2 +fairness
+	$(BUILD)/fairness/obj/Vtb_mzd_sched +verilator+rand+reset+2 +fairness $(call coverage_file,sched_fairness)

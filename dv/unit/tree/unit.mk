@@ -2,6 +2,8 @@
 # unit.mk : K-best search testbench at k_max 16, 32 and 4
 # =============================================================================
 BUILD  ?= build/unit/tree
+include dv/coverage/coverage.mk
+JOBS  ?= $(shell nproc)
 PYTHON ?= python3
 KMAXES := 16 32 4
 
@@ -11,14 +13,15 @@ RTL := rtl/pkg/mzd_pkg.sv rtl/common/mzd_fifo.sv rtl/engine/mzd_tree_pkg.sv \
 TB  := dv/unit/tree/tb_tree.sv
 GEN := dv/unit/tree/gen_tree.py dv/unit/tree/tree_model.py
 
-VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -x-assign unique -x-initial unique \
-          --top-module tb_tree
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
+          --top-module tb_tree $(COVERAGE_FLAGS)
 
 .PHONY: run
 run: $(foreach k,$(KMAXES),run-k$(k))
 
 run-k%: $(BUILD)/k%/obj/Vtb_tree $(BUILD)/k%/vectors/counts.txt
-	$(BUILD)/k$*/obj/Vtb_tree +verilator+rand+reset+2 +dir=$(BUILD)/k$*/vectors
+	$(BUILD)/k$*/obj/Vtb_tree +verilator+rand+reset+2 +dir=$(BUILD)/k$*/vectors \
+	  $(call coverage_file,tree_k$*)
 
 $(BUILD)/k%/vectors/counts.txt: $(GEN)
 	mkdir -p $(BUILD)/k$*/vectors

@@ -46,6 +46,8 @@ yices and abc, Python 3 with NumPy, and for synthesis the OpenROAD flow with its
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build |
 | `make test` | every unit testbench and the top-level tests, then the tally |
+| `make test COVERAGE=1` | the same tests built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
+| `make coverage` | merges the data of `make test COVERAGE=1` with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, then every cover point of `dv/tb/tb_cover.sv`. It fails below 90 % lines or branches, on a cover point not hit, or when data is missing. Its figures are under Measured Results. |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 132 s with `MZD_JOBS=2` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
@@ -53,9 +55,18 @@ yices and abc, Python 3 with NumPy, and for synthesis the OpenROAD flow with its
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one), then the layout figures |
 | `make gatesim` | Icarus simulation of the `SYNTH_BUILD=1_4_4_1` netlist from unknown flip-flop values |
 
-The test command of continuous integration is `make test`, called from
-`.ci/run` with `make lint`, `make elab`, `make formal` and `make mutants`. `make pnr` and
-`make gatesim` are not called by `.ci/run`.
+The test command of continuous integration is `make test COVERAGE=1`,
+called from `.ci/run` after `make lint` and followed by `make elab`,
+`make coverage`, `make formal` and `make mutants`. The tests therefore run once, and the
+coverage report reads their data. A line that no test can reach by design
+may be excluded only in `dv/coverage/exclusions.txt`, with its reason, and the
+file lists none yet. A failing run writes no coverage data, so the known
+failures add nothing to the figures. Coverage made the simulations slower
+by 29 to 64 % on a shared machine. The simulator wall times in the `make test`
+logs were 17.6 s and 23.8 s for `top:multi_cell`, 4.8 s and 6.5 s for
+`top:smoke_qpsk`, and 69 s and 113 s for `top:accuracy_64qam`, without and
+with coverage.
+`make pnr` and `make gatesim` are not called by `.ci/run`.
 
 ## Features
 
@@ -101,9 +112,29 @@ which is at least eight tiles per cell after start-up.
 | Cholesky interval | back to back, a job switch at every vector | 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM, 256-QAM | 8, 8, 16 cycles | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111 cycles per tile | 128 | `make test-unit-prep` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test` that passes | 98.8 % (1,280 of 1,296 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.4 % (992 of 1,008 points) | 90 % | `make coverage` |
+| Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
 channels with variance 0.5 per real dimension.
+
+The coverage data comes from every test of `make test` except the three known
+failures, which write no data. The table gives the figures of `make coverage`
+per unit. `mzd_top` and `mzd_engine` hold no statement blocks of their own.
+
+| Unit | Line points | Branch points |
+|---|---|---|
+| mzd_chol | 435 of 436, 99.8 % | 49 of 50, 98.0 % |
+| common (FIFO, RAM, reset synchronizer) | 7 of 8, 87.5 % | 16 of 16, 100.0 % |
+| mzd_csr | 66 of 69, 95.7 % | 45 of 46, 97.8 % |
+| mzd_ingress | 89 of 91, 97.8 % | 101 of 102, 99.0 % |
+| mzd_llr | 74 of 74, 100.0 % | 109 of 110, 99.1 % |
+| mzd_order | 117 of 118, 99.2 % | 218 of 218, 100.0 % |
+| mzd_prep | 310 of 316, 98.1 % | 182 of 190, 95.8 % |
+| mzd_sched | 71 of 73, 97.3 % | 136 of 136, 100.0 % |
+| mzd_tree | 111 of 111, 100.0 % | 136 of 140, 97.1 % |
+| Total | 1,280 of 1,296, 98.8 % | 992 of 1,008, 98.4 % |
 
 Slow-corner timing of each unit alone at 320 MHz, after synthesis and before
 placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
@@ -238,10 +269,12 @@ yet built or a weakness that a test or a reading found.
 - The full default build was not synthesized to the end. Synthesis of mzd_tree alone took 84 minutes and 1.39 million cells per engine before the level stages were reduced, so the whole build needs several hours. A run on the reduced tree was stopped unfinished after about an hour on a shared machine, so the tree's cells, area and slack after the reduction are not measured. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
 - The design is large: one K-best engine was about 1.4 million cells before placement. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop.
 - mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Layout was not run, so the margin after placement is not known.
-- The coverage target is not built yet: no line, branch or cover-point figures exist.
 - The formal proofs of mzd_sched, mzd_ingress and mzd_llr are bounded and shallow (17, 14 and 10 cycles), because deeper steps took many minutes each. At 17 cycles no context stream completes and no job is committed, so the commit and context-data properties are checked only by the bound checkers in the unit tests. The progress property is not proved. Only the mzd_fifo proofs are unbounded.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
+- The coverage figures were printed by `make coverage` over data that `dv/run_tests.sh --one` collected test by test with `COVERAGE=1`. A whole `make test COVERAGE=1` was started twice and stopped on a loaded machine, so its total time and its time without coverage are not measured.
+- `make mutants` has not run in full since each row's test runs through `dv/run_tests.sh --one`. Of the three register-block rows that were run, m08 and m16 were killed and m24 reached the 600-second limit while its testbench was still compiling on a loaded machine.
+- No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
