@@ -2,8 +2,6 @@
 // tb_tests_cover.svh : directed test for the functional cover points
 // =============================================================================
 
-  localparam logic [31:0] StatusFormat = 32'h04;
-
   // header beat fields: Nt, Nr, vector count, flags, prior beats, tag, sigma^2
   function automatic logic [InBeatW-1:0] header_beat(input int nt, input int nr, input int count);
     logic [InBeatW-1:0] beat;

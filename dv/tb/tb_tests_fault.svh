@@ -2,8 +2,6 @@
 // tb_tests_fault.svh : fault cost and ordering tolerance tests
 // =============================================================================
 
-  localparam logic [31:0] StatusFormat = 32'h04;
-  localparam logic [31:0] StatusPivot = 32'h08;
   localparam real         CostLimit = 0.02;
 
   task automatic cost_figures(input string name, input real base_rate, input real fault_rate,

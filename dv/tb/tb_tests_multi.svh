@@ -7,6 +7,8 @@
 
   localparam logic [31:0] StatusOverrun = 32'h01;
   localparam logic [31:0] StatusDrop = 32'h02;
+  localparam logic [31:0] StatusFormat = 32'h04;
+  localparam logic [31:0] StatusPivot = 32'h08;
 
   // ===========================================================================
   // Phase files
