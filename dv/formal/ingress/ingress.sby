@@ -17,7 +17,7 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_ingress_rr.sv mzd_ingress_hdr_decode.sv mzd_ingress_header.sv mzd_ingress_cell.sv mzd_ingress_credit.sv mzd_ingress_banks.sv mzd_ingress_rdport.sv mzd_ingress.sv ingress_formal.sv --top ingress_formal
+read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_ingress_hdr_decode.sv mzd_ingress_header.sv mzd_ingress_cell.sv mzd_ingress_credit.sv mzd_ingress_banks.sv mzd_ingress_rdport.sv mzd_ingress.sv ingress_formal.sv --top ingress_formal
 prep -top ingress_formal
 setundef -undriven -anyseq
 
@@ -25,7 +25,7 @@ setundef -undriven -anyseq
 rtl/pkg/mzd_pkg.sv
 rtl/common/mzd_fifo.sv
 dv/formal/common/mzd_ram_sp.sv
-rtl/ingress/mzd_ingress_rr.sv
+rtl/common/mzd_rr_arb.sv
 rtl/ingress/mzd_ingress_hdr_decode.sv
 rtl/ingress/mzd_ingress_header.sv
 rtl/ingress/mzd_ingress_cell.sv

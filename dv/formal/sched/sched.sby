@@ -21,9 +21,9 @@ bmc_reenable: abc bmc3
 cover_e1: smtbmc yices
 
 [script]
-bmc_e1: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
-bmc_reenable: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
-cover_e1: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_sched_rr.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
+bmc_e1: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
+bmc_reenable: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
+cover_e1: read_slang -G NumEngines=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_sched_ctx_ram.sv mzd_sched_slots.sv mzd_sched_dwrr.sv mzd_sched_retire.sv mzd_sched_stream.sv mzd_sched.sv sched_formal.sv --top sched_formal
 prep -top sched_formal
 setundef -undriven -anyseq
 
@@ -31,7 +31,7 @@ setundef -undriven -anyseq
 rtl/pkg/mzd_pkg.sv
 rtl/common/mzd_fifo.sv
 dv/formal/common/mzd_ram_sp.sv
-rtl/sched/mzd_sched_rr.sv
+rtl/common/mzd_rr_arb.sv
 rtl/sched/mzd_sched_ctx_ram.sv
 rtl/sched/mzd_sched_slots.sv
 rtl/sched/mzd_sched_dwrr.sv
