@@ -39,8 +39,8 @@ Liu, 2007), sections 3 and 4.
 ## Use
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-yices and abc, Python 3 with NumPy, and for synthesis the OpenROAD flow with its ASAP7 platform in
-`$FLOW_HOME`.
+yices and abc, Python 3 with NumPy, and for synthesis and layout the OpenROAD
+flow with its ASAP7 platform in `$FLOW_HOME`.
 
 | Command | What it runs |
 |---|---|
@@ -51,22 +51,18 @@ yices and abc, Python 3 with NumPy, and for synthesis the OpenROAD flow with its
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 132 s with `MZD_JOBS=2` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
-| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`) |
+| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one), then the layout figures |
 | `make gatesim` | Icarus simulation of the `SYNTH_BUILD=1_4_4_1` netlist from unknown flip-flop values |
 
-The test command of continuous integration is `make test COVERAGE=1`,
-called from `.ci/run` after `make lint` and followed by `make elab`,
-`make coverage`, `make formal` and `make mutants`. The tests therefore run once, and the
-coverage report reads their data. A line that no test can reach by design
-may be excluded only in `dv/coverage/exclusions.txt`, with its reason, and the
-file lists none yet. A failing run writes no coverage data, so the known
-failures add nothing to the figures. Coverage made the simulations slower
-by 29 to 64 % on a shared machine. The simulator wall times in the `make test`
-logs were 17.6 s and 23.8 s for `top:multi_cell`, 4.8 s and 6.5 s for
-`top:smoke_qpsk`, and 69 s and 113 s for `top:accuracy_64qam`, without and
-with coverage.
-`make pnr` and `make gatesim` are not called by `.ci/run`.
+The test command of continuous integration is `make test COVERAGE=1`.
+`.ci/run` calls `make lint`, then that command, then `make elab`,
+`make coverage`, `make formal` and `make mutants`, so the tests run once and
+the coverage report reads their data. A failing run writes no coverage data,
+so the known failures add nothing to the figures. A line that no test can
+reach by design may be excluded only in `dv/coverage/exclusions.txt`, with its
+reason, and the file lists none. `make pnr` and `make gatesim` are not called
+by `.ci/run`.
 
 ## Features
 
@@ -95,15 +91,15 @@ which is at least eight tiles per cell after start-up.
 | Aggregate throughput | 256-QAM, K 16, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 64-QAM, K 32, 8/16/32/4 corner build (4 engines), the same four cases | 0.2084, 0.2500, 0.2000, 0.2500 vectors/cycle | 0.125 | `make -f dv/tb/tb.mk BUILD=build/tb_8_16_32_4 CORNER=8_16_32_4 TEST=throughput_64qam run` |
 | Engine idle cycles | every K 16 case above in the default build, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
-| Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,127, 2,079, 992 (missed), 992 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
-| Fairness, worst count per cell in an 8,192-record window | same, tiles of 32 | 3,578 (missed), 2,144 (missed), 1,247 (missed), 1,247 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
-| Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats | 0.0090 % | 2 % | `make test-top-fairness` |
+| Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,064, 2,048, 1,024, 1,056 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
+| Fairness, worst count per cell in an 8,192-record window | same, tiles of 32 | 3,531 (missed), 2,176 (missed), 1,248 (missed), 1,248 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
+| Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats | 0.0000 % | 2 % | `make test-top-fairness` |
 | Cost of a stalled cell to the others | three cells running, one stalled | 0.0000 % | 2 % | `make test-top-isolation_stall` |
-| Cost of a cell faulted by a malformed packet | three cells running, the fourth FAULTED by a header with Nt = 5, against the fourth idle | -0.1195 % | 2 % | `make test-top-isolation_format` |
-| Cost of a cell whose vectors are flagged PIVOT | three cells running, the fourth on a rank-deficient tile, against a healthy tile of the same shape | 0.0712 % | 2 % | `make test-top-isolation_pivot` |
+| Cost of a cell faulted by a malformed packet | three cells running, the fourth FAULTED by a header with Nt = 5, against the fourth idle | 0.0000 % | 2 % | `make test-top-isolation_format` |
+| Cost of a cell whose vectors are flagged PIVOT | three cells running, the fourth on a rank-deficient tile, against a healthy tile of the same shape | 0.0000 % | 2 % | `make test-top-isolation_pivot` |
 | 256-QAM records under MMSE ordering | 273 vectors in real and complex mode, 107 of them with more than one allowed order | every permutation allowed, all equal to the model's stable order | an allowed order, LLRs within the datapath tolerance | `make test-top-order_256qam` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3 | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
-| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 947 cycles | 4,096 | `make test-top-start_latency` |
+| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 955 cycles | 4,096 | `make test-top-start_latency` |
 | Hard-decision bit errors, block / model | 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 421/414, 160/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
 | Hard-decision bit errors, block / model | 64-QAM, K 16, 14 / 17 / 20 dB, 6,144 bits each | 500/493, 177/176, 80/82 | at most 1.1 x model | `make test-top-accuracy_64qam` |
 | LLR sign agreement where the model's magnitude exceeds 1 | both sets above | 100 % of 11,546 and 17,459 bits | 99.5 % | `make test-top-accuracy_16qam`, `..._64qam` |
@@ -112,8 +108,8 @@ which is at least eight tiles per cell after start-up.
 | Cholesky interval | back to back, a job switch at every vector | 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM, 256-QAM | 8, 8, 16 cycles | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test` that passes | 98.8 % (1,280 of 1,296 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.4 % (992 of 1,008 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 97.7 % (1,293 of 1,323 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.3 % (1,042 of 1,060 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
@@ -125,38 +121,57 @@ per unit. `mzd_top` and `mzd_engine` hold no statement blocks of their own.
 
 | Unit | Line points | Branch points |
 |---|---|---|
-| mzd_chol | 435 of 436, 99.8 % | 49 of 50, 98.0 % |
-| common (FIFO, RAM, reset synchronizer) | 7 of 8, 87.5 % | 16 of 16, 100.0 % |
+| mzd_chol | 449 of 463, 97.0 % | 95 of 96, 99.0 % |
+| common (FIFO, RAM, arbiter, reset synchronizer) | 11 of 12, 91.7 % | 22 of 22, 100.0 % |
 | mzd_csr | 66 of 69, 95.7 % | 45 of 46, 97.8 % |
-| mzd_ingress | 89 of 91, 97.8 % | 101 of 102, 99.0 % |
-| mzd_llr | 74 of 74, 100.0 % | 109 of 110, 99.1 % |
+| mzd_ingress | 87 of 89, 97.8 % | 97 of 98, 99.0 % |
+| mzd_llr | 75 of 76, 98.7 % | 115 of 116, 99.1 % |
 | mzd_order | 117 of 118, 99.2 % | 218 of 218, 100.0 % |
 | mzd_prep | 310 of 316, 98.1 % | 182 of 190, 95.8 % |
-| mzd_sched | 71 of 73, 97.3 % | 136 of 136, 100.0 % |
-| mzd_tree | 111 of 111, 100.0 % | 136 of 140, 97.1 % |
-| Total | 1,280 of 1,296, 98.8 % | 992 of 1,008, 98.4 % |
+| mzd_sched | 67 of 69, 97.1 % | 136 of 138, 98.6 % |
+| mzd_tree | 111 of 111, 100.0 % | 132 of 136, 97.1 % |
+| Total | 1,293 of 1,323, 97.7 % | 1,042 of 1,060, 98.3 % |
 
-Slow-corner timing of each unit alone at 320 MHz, after synthesis and before
-placement (ideal clock, no wire load), from `make synth SYNTH_TOP=<unit>`:
+## Synthesis
 
-| Unit | Cells | Area (um2) | Worst slack (ps) |
-|---|---|---|---|
-| mzd_prep | 201,851 | 23,961 | 895 |
-| mzd_order | 225,148 | 29,438 | 1,097 |
-| mzd_chol, before the vector record was trimmed | 471,158 | 62,287 | 938 |
-| mzd_tree, before the level stage changes | 1,393,439 | 173,360 | 1,084 |
-| mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 |
-| mzd_llr | 69,896 | 14,404 | 405 |
-| mzd_sched | 38,150 | 16,118 | 1,317 |
-| mzd_csr | 10,575 | 1,360 | 752 |
+`make synth` takes the full default build in parts. The engines are
+identical, so the top is synthesized with `mzd_engine` as a black box, and
+each engine unit (`mzd_order`, `mzd_chol`, `mzd_tree`) is synthesized once,
+flat, and counted once per engine. `mzd_engine` holds no logic of its own.
+The four parts run side by side. Each is timed alone at the slow corner at
+320 MHz, after synthesis and before placement (ideal clock, no wire load,
+recovery checks of the unbuffered reset net left to layout). Ports of a part
+carry the port delays of `syn/mzd.sdc`, so the paths between the top and an
+engine are timed in two halves, each against 30 % of the period.
+`syn/synth.sh` writes the sum to `build/synth_mzd_top/total.rpt`.
 
-mzd_ingress was not synthesized alone, and the full default
-build was not synthesized to the end (see below). The level stages were
-reduced after the mzd_tree figures were taken. One stage alone went from
-152,184 to 120,317 cells and from 19,060 to 15,013 um2, with its worst slack
-from 1,203 to 662 ps on the first half of the batch sort ("Manzini-MIMO
-Detector: Datapath", section 6.6). The reduced mzd_tree was not synthesized
-to the end, so its row is the earlier figure.
+The table gives the parts and units. Each row names the run that printed it.
+
+| Part or unit | Cells | Area (um2) | Worst slack (ps) | Run |
+|---|---|---|---|---|
+| mzd_top, engines as black boxes | 334,271 | 69,480 | 529 | `make synth` part `mzd_top` |
+| mzd_ingress | 50,305 | 17,745 | 1,193 | `make synth SYNTH_TOP=mzd_ingress` |
+| mzd_sched | 38,262 | 16,156 | 1,337 | `make synth SYNTH_TOP=mzd_sched` |
+| mzd_csr | 10,633 | 1,358 | 749 | `make synth SYNTH_TOP=mzd_csr` |
+| mzd_llr | 69,896 | 14,404 | 405 | `make synth SYNTH_TOP=mzd_llr` |
+| mzd_prep | 201,851 | 23,961 | 895 | `make synth SYNTH_TOP=mzd_prep`, earlier RTL |
+| mzd_order | 219,682 | 28,681 | 1,045 | `make synth` part `mzd_order` |
+| mzd_chol | 372,361 | 47,750 | 508 | `make synth` part `mzd_chol` |
+| mzd_chol, before its vector record was trimmed | 471,158 | 62,287 | 938 | `make synth SYNTH_TOP=mzd_chol` |
+| mzd_tree, before its level stages were reduced | 1,393,439 | 173,360 | 1,084 | `make synth SYNTH_TOP=mzd_tree` |
+| mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 | `make synth SYNTH_TOP=mzd_tree_stage` |
+
+The worst path of the top part runs from an output buffer macro into the
+permutation register of the LLR buffer, and that of mzd_chol ends at its
+`vec_ready_o` port against the port budget. The row marked earlier RTL comes
+from before the cell index width moved to the package, which touches no
+datapath. A part of `make synth` is flat, while `SYNTH_TOP=<unit>` keeps the
+unit's hierarchy, so the two counts of one unit differ slightly. The full
+build has no total, because the mzd_tree part did not finish (see Known
+Issues). A level stage of mzd_tree went from 152,184 to 120,317 cells and
+from 19,060 to 15,013 um2, with its worst slack from 1,203 to 662 ps on the
+first half of the batch sort ("Manzini-MIMO Detector: Datapath", section
+6.6).
 
 ## Layout and Gate-Level Simulation
 
@@ -263,11 +278,11 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
-- Fairness misses the 2 % limit, which is relative to each cell's own share. With 256-vector tiles the weight-1 cells receive 992 records in their worst 8,192-record window against 1,024 +-20, one 32-vector turn short. Those windows start within the first 512 records, and the later windows stay within 1,016 to 1,032. With 32-vector tiles every cell misses the limit, the weight-4 cell receiving 3,578 records against 4,096 +-81 (3,712 in the windows from record 512 on) and each weight-1 cell 1,247 against 1,024 +-20. The limit of a weight-1 cell (20 records) is smaller than one turn of 32 vectors, so a single turn lost or gained in a window fails it. `top:fairness` is listed in `dv/known_failures.txt`.
+- Fairness misses the 2 % limit, which is relative to each cell's own share (`top:fairness`, listed in `dv/known_failures.txt`). With 256-vector tiles every window from record 512 on holds exactly 4,096, 2,048, 1,024 and 1,024 records, but a window that starts within the first 512 records gives the last weight-1 cell 1,056 records against 1,024 +-20, one 32-vector job over. With 32-vector tiles the weight-4 cell receives 3,531 records against 4,096 +-81 and each weight-1 cell 1,248 against 1,024 +-20, in steady state as well. A likely cause, read from the grant rule and not confirmed by a trace, is that a cell blocked during its turn keeps its deficit but is granted again only once the deficit falls below 32, so a weight-4 cell that waits for prepared 32-vector tiles loses part of its turns.
 - The scheduler alone misses the fairness limit on dispatched vectors. In `unit:sched/run-fairness` (`sched_dwrr_fairness`, weights 4:2:1:1, 256-vector tiles) the worst 8,192-vector window after every cell has started gives cell 3 (weight 1) 1,056 vectors against 1,024 +-20 and the weight-4 cell 4,064 against 4,096 +-81, one 32-vector turn off each. The test is listed in `dv/known_failures.txt`.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
-- The full default build was not synthesized to the end. Synthesis of mzd_tree alone took 84 minutes and 1.39 million cells per engine before the level stages were reduced, so the whole build needs several hours. A run on the reduced tree was stopped unfinished after about an hour on a shared machine, so the tree's cells, area and slack after the reduction are not measured. Layout (`make pnr`) and the gate-level check from unknown initial values are not built.
-- The design is large: one K-best engine was about 1.4 million cells before placement. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop.
+- The full default build has no synthesis total. In `make synth` the mzd_top, mzd_order and mzd_chol parts finished, but the flat mzd_tree part was stopped by the machine's out-of-memory killer at 5.4 GB during technology mapping, after 41 minutes, while other jobs shared the machine. The last mzd_tree figure is from before its level stages were reduced (1,393,439 cells per engine), and one reduced stage alone is 120,317 cells.
+- The design is large. The K-best tree was about 1.4 million cells per engine before its stages were reduced by about a fifth. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop. The sort network kept in the stage costs 6 % more cells than the sort it replaced.
 - mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Layout was not run, so the margin after placement is not known.
 - The formal proofs of mzd_sched, mzd_ingress and mzd_llr are bounded and shallow (17, 14 and 10 cycles), because deeper steps took many minutes each. At 17 cycles no context stream completes and no job is committed, so the commit and context-data properties are checked only by the bound checkers in the unit tests. The progress property is not proved. Only the mzd_fifo proofs are unbounded.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
@@ -281,5 +296,8 @@ yet built or a weakness that a test or a reading found.
 - An engine read port delivers the first beat of a request five cycles after an idle port accepts it. While an engine takes a beat in every cycle, each cycle in which one of its reads loses its bank to an input write or to another read port costs that engine one cycle, because writes always win their bank.
 - The top-level testbench checks the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
-- mzd_chol was synthesized only before its vector record was trimmed (471,158 cells and 62,287 um2 against 357,156 and 46,335 for the generated design it replaced, `make synth SYNTH_TOP=mzd_chol`). At that point every field was held in all 13 slots, and synthesis kept 45,811 flip-flops in the unit's top level. Each record entry is now held only in the slots from its first write to its last read. Counted as the summed width of the flip-flop cells after `yosys -p "read_slang <sources of dv/unit/chol/unit.mk without the testbench> --top mzd_chol -DSYNTHESIS; proc; opt -fast"`, the unit went from 87,998 to 32,154 flip-flop bits. Its cells, area and slack after the change are not measured.
+- mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record, and no assertion ties the two together.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
+- Layout closed for mzd_csr only. mzd_ingress and mzd_sched, in the default `make pnr` list, were not laid out, and the larger units cannot be laid out on the build machine. `make gatesim` has never run, because synthesis of the `1_4_4_1` build for its netlist was stopped after 93 minutes when the shared machine ran out of memory. The gate-level check from unknown initial values is therefore not done.
+- `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
+- mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern, and the two macro models in `dv/models` differ only in their sizes. Neither was merged.
