@@ -50,7 +50,7 @@ flow with its ASAP7 platform in `$FLOW_HOME`.
 | `make coverage` | merges the data of `make test COVERAGE=1` with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, then every cover point of `dv/tb/tb_cover.sv`. It fails below 90 % lines or branches, on a cover point not hit, or when data is missing. Its figures are under Measured Results. |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 132 s with `MZD_JOBS=2` |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (33 of 33 killed) |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one), then the layout figures |
 | `make gatesim` | Icarus simulation of the `SYNTH_BUILD=1_4_4_1` netlist from unknown flip-flop values |
@@ -287,8 +287,7 @@ yet built or a weakness that a test or a reading found.
 - The formal proofs of mzd_sched, mzd_ingress and mzd_llr are bounded and shallow (17, 14 and 10 cycles), because deeper steps took many minutes each. At 17 cycles no context stream completes and no job is committed, so the commit and context-data properties are checked only by the bound checkers in the unit tests. The progress property is not proved. Only the mzd_fifo proofs are unbounded.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
-- The coverage figures were printed by `make coverage` over data that `dv/run_tests.sh --one` collected test by test with `COVERAGE=1`. A whole `make test COVERAGE=1` was started twice and stopped on a loaded machine, so its total time and its time without coverage are not measured.
-- `make mutants` has not run in full since each row's test runs through `dv/run_tests.sh --one`. Of the three register-block rows that were run, m08 and m16 were killed and m24 reached the 600-second limit while its testbench was still compiling on a loaded machine.
+- `.ci/run` takes about 38 minutes on a machine of 8 cores that synthesis runs were sharing, over the half hour it aims at. On a clean clone, lint to coverage took 25 minutes, `make formal` 131 s and `make mutants` 9 minutes 42 s, each measured on its own because the formal stage of that run still named the two arbiter files that were merged into one.
 - No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
