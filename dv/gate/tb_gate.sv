@@ -515,7 +515,8 @@ module tb_gate;
       if (got[8*n+:8] !== 8'h00) fail($sformatf("%s: padding byte %0d not zero", where, n));
     end
     for (int k = 0; k < nbits; k++) begin
-      if ($isunknown(got[8*(8+k)+:8])) begin
+      // Icarus 13 returns 1 from $isunknown of a part-select, so reduce instead
+      if ((^got[8*(8+k)+:8]) === 1'bx) begin
         fail($sformatf("%s: LLR %0d unknown", where, k));
         continue;
       end

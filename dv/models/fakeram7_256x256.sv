@@ -11,37 +11,16 @@ module fakeram7_256x256 (
     input  logic         ce_in
 );
 
-  localparam int unsigned Depth = 256;
-  localparam int unsigned Width = 256;
-
-  // clock to rd_out of the Liberty view (0.218 ns)
-  localparam realtime ReadDelay = 0.218ns;
-
-  logic [Width-1:0] mem[Depth];
-
-  // Reads and writes
-  // rd_out holds on write and idle cycles, as in the behavioral model of
-  // mzd_ram_sp. An unknown ce_in, or an unknown address or write enable while
-  // ce_in is high, fills the whole array with X, because the macro makes no
-  // promise about its contents then.
-  always @(posedge clk) begin
-    if (ce_in === 1'b1) begin
-      if ($isunknown({we_in, addr_in})) begin
-        for (int unsigned row = 0; row < Depth; row++) begin
-          mem[row] <= 'x;
-        end
-        rd_out <= #(ReadDelay) 'x;
-      end else if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= #(ReadDelay) mem[addr_in];
-      end
-    end else if (ce_in !== 1'b0) begin
-      for (int unsigned row = 0; row < Depth; row++) begin
-        mem[row] <= 'x;
-      end
-      rd_out <= #(ReadDelay) 'x;
-    end
-  end
+  mzd_fakeram_model #(
+      .Depth(256),
+      .Width(256)
+  ) u_model (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 
 endmodule
