@@ -3,17 +3,17 @@
 # =============================================================================
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
+prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: smtbmc yices
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

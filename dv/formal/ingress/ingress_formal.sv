@@ -5,17 +5,17 @@
 module ingress_formal
   import mzd_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input mzd_axis_in_req_t      axis_req_i,
-    input logic                  credit_ready_i,
-    input logic [           1:0] enable_i,
-    input logic [           1:0] fault_i,
-    input logic [           1:0] flush_i,
-    input logic [           1:0] flush_done_i,
-    input logic                  release_valid_i,
-    input logic [     CellW-1:0] release_cell_i,
-    input logic [     InAddrW:0] release_beats_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input mzd_axis_in_req_t             axis_req_i,
+    input logic                         credit_ready_i,
+    input logic             [      1:0] enable_i,
+    input logic             [      1:0] fault_i,
+    input logic             [      1:0] flush_i,
+    input logic             [      1:0] flush_done_i,
+    input logic                         release_valid_i,
+    input logic             [CellW-1:0] release_cell_i,
+    input logic             [InAddrW:0] release_beats_i
 );
 
   localparam mzd_cfg_t Cfg = '{num_cells: 2, nr_max: 4, k_max: 4, num_engines: 1};
@@ -87,25 +87,25 @@ module ingress_formal
   // Device under test
   // ===========================================================================
 
-  mzd_axis_in_rsp_t                                     axis_rsp;
-  mzd_credit_req_t                                      credit_req;
-  mzd_credit_rsp_t                                      credit_rsp;
-  logic                 [NumCells-1:0]                  ev_overrun;
-  logic                 [NumCells-1:0]                  ev_drop;
-  logic                 [NumCells-1:0]                  ev_format;
-  logic                                                 ev_global_drop;
-  logic                 [NumCells-1:0]                  hdr_avail;
-  logic                 [NumCells-1:0][VecCountW-1:0]   vec_count;
-  logic                 [NumCells-1:0]                  in_stalled;
-  logic                                                 hdr_req_ready;
-  logic                                                 hdr_beat_valid;
-  logic                 [ InBeatW-1:0]                  hdr_beat_data;
-  logic                                                 hdr_beat_last;
-  logic                 [ InAddrW-1:0]                  hdr_vec_offset;
-  logic                                                 rd_req_ready;
-  logic                                                 rd_beat_valid;
-  logic                 [ InBeatW-1:0]                  rd_beat_data;
-  logic                                                 rd_done;
+  mzd_axis_in_rsp_t                               axis_rsp;
+  mzd_credit_req_t                                credit_req;
+  mzd_credit_rsp_t                                credit_rsp;
+  logic             [NumCells-1:0]                ev_overrun;
+  logic             [NumCells-1:0]                ev_drop;
+  logic             [NumCells-1:0]                ev_format;
+  logic                                           ev_global_drop;
+  logic             [NumCells-1:0]                hdr_avail;
+  logic             [NumCells-1:0][VecCountW-1:0] vec_count;
+  logic             [NumCells-1:0]                in_stalled;
+  logic                                           hdr_req_ready;
+  logic                                           hdr_beat_valid;
+  logic             [ InBeatW-1:0]                hdr_beat_data;
+  logic                                           hdr_beat_last;
+  logic             [ InAddrW-1:0]                hdr_vec_offset;
+  logic                                           rd_req_ready;
+  logic                                           rd_beat_valid;
+  logic             [ InBeatW-1:0]                rd_beat_data;
+  logic                                           rd_done;
 
   assign credit_rsp.ready = credit_ready_i;
 
@@ -154,20 +154,17 @@ module ingress_formal
   // Sender view of the credits
   // ===========================================================================
 
-  logic                                credit_fire;
-  logic                                beat_fire;
-  logic [NumCells-1:0]                 restart;
-  logic [NumCells-1:0]                 store;
-  logic [NumCells-1:0][RingSizeW-1:0]  used;
-  logic [NumCells-1:0][RingSizeW-1:0]  available_q;
-  logic [NumCells-1:0]                 counting_q;
-  logic [NumCells-1:0]                 beat_for_q;
-  logic                                write_valid;
-  logic [InAddrW-1:0]                  write_addr;
-  logic [NumCells-1:0]                 store_q;
+  logic                               credit_fire;
+  logic [NumCells-1:0]                restart;
+  logic [NumCells-1:0]                store;
+  logic [NumCells-1:0][RingSizeW-1:0] used;
+  logic [NumCells-1:0][RingSizeW-1:0] available_q;
+  logic [NumCells-1:0]                counting_q;
+  logic                               write_valid;
+  logic [ InAddrW-1:0]                write_addr;
+  logic [NumCells-1:0]                store_q;
 
   assign credit_fire = credit_req.valid && credit_ready_i;
-  assign beat_fire   = axis_req_i.tvalid && axis_rsp.tready;
   assign restart     = init_q | clear_q;
   assign write_valid = u_dut.u_banks.wr_valid_i;
   assign write_addr  = u_dut.u_banks.wr_addr_i;
@@ -182,14 +179,12 @@ module ingress_formal
     if (!rst_ni) begin
       available_q <= '0;
       counting_q  <= '0;
-      beat_for_q  <= '0;
       store_q     <= '0;
     end else begin
       store_q <= store;
       for (int c = 0; c < NumCells; c++) begin
         logic [RingSizeW-1:0] count;
         count = available_q[c];
-        beat_for_q[c] <= beat_fire && axis_req_i.tdest == DestW'(c);
         if (restart[c]) begin
           count = '0;
           counting_q[c] <= 1'b0;
@@ -267,6 +262,90 @@ module ingress_formal
     end
   end
 
+  always_comb begin
+    if (live && write_valid) begin
+      a_write_has_store : assert (store_q != '0);
+    end
+  end
+
+  // ===========================================================================
+  // Induction invariants
+  // ===========================================================================
+
+  logic               msg_valid;
+  logic               msg_stale;
+  logic               msg_cell;
+  logic [CreditW-1:0] msg_beats;
+  logic               msg_init;
+
+  assign msg_valid = u_dut.u_credit.msg_valid_q;
+  assign msg_stale = u_dut.u_credit.msg_stale_q;
+  assign msg_cell  = u_dut.u_credit.msg_cell_q;
+  assign msg_beats = u_dut.u_credit.msg_beats_q;
+  assign msg_init  = u_dut.u_credit.msg_init_q;
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_invariant
+    logic [CreditW-1:0] credit;
+    logic [CreditW-1:0] pend_beats;
+    logic               pend_init;
+    logic [InAddrW-1:0] write_ptr;
+    logic [InAddrW-1:0] write_addr;
+    logic [InAddrW-1:0] release_ptr;
+    logic               msg_own;
+    logic               msg_grant;
+    logic               ring_empty;
+    logic [       31:0] balance;
+
+    assign credit = u_dut.g_cell[c].u_cell.credit_q;
+    assign pend_beats = u_dut.g_cell[c].u_cell.pend_beats_q;
+    assign pend_init = u_dut.g_cell[c].u_cell.pend_init_q;
+    assign write_ptr = u_dut.g_cell[c].u_cell.write_ptr_q;
+    assign write_addr = u_dut.g_cell[c].u_cell.write_addr_q;
+    assign release_ptr = u_dut.g_cell[c].u_cell.release_ptr_q;
+    assign msg_own = msg_valid && !msg_stale && msg_cell == 1'(c);
+    assign msg_grant = msg_own && !msg_init;
+    assign ring_empty = credit == '0 && used[c] == '0 && pend_beats == '0 && !msg_grant;
+
+    // credits held, pending, stored and on the port add up to the ring at most
+    assign balance = 32'(credit) + 32'(pend_beats) + 32'(used[c])
+        + (msg_grant ? 32'(msg_beats) : 32'd0);
+
+    always_comb begin
+      if (live) begin
+        a_balance : assert (balance <= 32'(ring_size_q[c]));
+        a_release_ptr_in_ring : assert (ring_size_q[c] == '0 || release_ptr < ring_size_q[c]);
+      end
+      if (live && pend_init) begin
+        a_init_pending_alone : assert (ring_empty && !msg_own);
+      end
+      if (live && msg_valid && msg_init && msg_cell == 1'(c)) begin
+        a_init_msg_size : assert (msg_beats == CreditW'(ring_size_q[c]));
+      end
+      if (live && msg_own && msg_init) begin
+        a_init_sent_alone : assert (ring_empty && !pend_init);
+      end
+      if (live && ((state_q[c] == CellDisabled && !clear_q[c]) || init_q[c])) begin
+        a_disabled_empty : assert (ring_empty && !pend_init && !msg_own);
+      end
+      if (live && !counting_q[c]) begin
+        a_sender_idle : assert (ring_empty && available_q[c] == '0);
+      end
+      // An init message held over a flush is still sent, so the sender can
+      // count a whole ring while the ingress holds no credit for it.
+      if (live && counting_q[c]) begin
+        a_sender_match :
+        assert (available_q[c] == credit || (ring_empty && available_q[c] == ring_size_q[c]));
+      end
+      if (live && msg_valid && msg_stale && msg_cell == 1'(c)) begin
+        a_stale_ignored : assert (!counting_q[c]);
+      end
+      if (live && cell_enabled[c] && !init_q[c]) begin
+        a_write_ptr_in_ring : assert (write_ptr < ring_size_q[c]);
+        a_write_addr_tracks : assert (write_addr == ring_base_q[c] + write_ptr);
+      end
+    end
+  end
+
   // ===========================================================================
   // Isolation
   // ===========================================================================
@@ -278,11 +357,13 @@ module ingress_formal
       logic [CreditW-1:0]   credit;
       logic [RingSizeW-1:0] used;
       logic [InAddrW-1:0]   write_ptr;
+      logic [InAddrW-1:0]   write_addr;
       logic [InAddrW-1:0]   release_ptr;
       logic [1:0]           parse_state;
       logic [3:0]           remain;
       logic [TileVecW-1:0]  vec_left;
-      logic                 hdr_avail;
+      logic [2:0]           vec_beats;
+      logic [InAddrW-1:0]   hdr_pending;
       logic [VecCountW-1:0] vec_count;
     } cell_view_t;
 
@@ -295,15 +376,17 @@ module ingress_formal
             credit: u_dut.g_cell[c].u_cell.credit_q,
             used: u_dut.g_cell[c].u_cell.used_q,
             write_ptr: u_dut.g_cell[c].u_cell.write_ptr_q,
+            write_addr: u_dut.g_cell[c].u_cell.write_addr_q,
             release_ptr: u_dut.g_cell[c].u_cell.release_ptr_q,
             parse_state: u_dut.g_cell[c].u_cell.state_q,
             remain: u_dut.g_cell[c].u_cell.remain_q,
             vec_left: u_dut.g_cell[c].u_cell.vec_left_q,
-            hdr_avail: hdr_avail[c],
+            vec_beats: u_dut.g_cell[c].u_cell.vec_beats_q,
+            hdr_pending: u_dut.g_cell[c].u_cell.hdr_pending_q,
             vec_count: vec_count[c]
         };
 
-    assign quiet = !beat_for_q[c] && !restart[c]
+    assign quiet = !u_dut.beat_hit[c] && !restart[c]
         && !(release_valid_i && release_cell_i == CellW'(c))
         && !(credit_fire && credit_req.cell_id == DestW'(c));
 
@@ -331,11 +414,111 @@ module ingress_formal
   // Covers
   // ===========================================================================
 
+  typedef enum logic [2:0] {
+    BeatStored,
+    BeatDisabled,
+    BeatInactive,
+    BeatStopped,
+    BeatOverrun,
+    BeatBadHeader,
+    BeatBadLast
+  } beat_kind_e;
+
+  // parser state codes of mzd_ingress_cell
+  localparam logic [1:0] ParseHeader = 2'd0;
+  localparam logic [1:0] ParseStopped = 2'd3;
+
+  logic in_last;
+  logic global_drop;
+  logic global_open_q;
+
+  assign in_last     = u_dut.in_last_q;
+  assign global_drop = u_dut.in_valid_q && !u_dut.dest_legal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_open_q <= 1'b0;
+    end else if (global_drop) begin
+      global_open_q <= !in_last;
+    end
+  end
+
   always_comb begin
     if (live) begin
-      c_ring_full : cover (used[0] == ring_size_q[0] && ring_size_q[0] == RingSizeW'(RingMin));
+      c_packet_global : cover (global_drop && in_last && global_open_q);
       c_overrun_other_stores : cover (ev_overrun[1] && store[0]);
+      c_format_other_stores : cover (ev_format[1] && store[0]);
       c_refill : cover (store[0] && available_q[0] == RingSizeW'(1) && used[0] == '0);
+    end
+  end
+
+  // Packets are delimited by the sender's TLAST. A packet counts as dropped
+  // when every later beat has the kind of its first beat, or is refused by the
+  // stopped parser after a bad header.
+  for (genvar c = 0; c < NumCells; c++) begin : g_cover
+    logic                     hit;
+    logic       [        1:0] parse_state;
+    logic       [InAddrW-1:0] write_ptr;
+    beat_kind_e               kind;
+    beat_kind_e               first_q;
+    beat_kind_e               follow;
+    logic                     open_q;
+    logic                     uniform_q;
+    logic                     wrapped_q;
+    logic                     packet_end;
+
+    assign hit         = u_dut.beat_hit[c];
+    assign parse_state = u_dut.g_cell[c].u_cell.state_q;
+    assign write_ptr   = u_dut.g_cell[c].u_cell.write_ptr_q;
+    assign follow      = (first_q == BeatBadHeader) ? BeatStopped : first_q;
+    assign packet_end  = hit && in_last && open_q && uniform_q && kind == follow;
+
+    always_comb begin
+      kind = BeatStored;
+      if (!cell_enabled[c]) begin
+        kind = BeatDisabled;
+      end else if (!cell_accept[c]) begin
+        kind = BeatInactive;
+      end else if (parse_state == ParseStopped) begin
+        kind = BeatStopped;
+      end else if (u_dut.g_cell[c].u_cell.overrun) begin
+        kind = BeatOverrun;
+      end else if (u_dut.g_cell[c].u_cell.format_fault) begin
+        kind = (parse_state == ParseHeader) ? BeatBadHeader : BeatBadLast;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_q   <= BeatStored;
+        open_q    <= 1'b0;
+        uniform_q <= 1'b0;
+        wrapped_q <= 1'b0;
+      end else begin
+        if (hit) begin
+          first_q   <= open_q ? first_q : kind;
+          uniform_q <= !open_q || (uniform_q && kind == follow);
+          open_q    <= !in_last;
+        end
+        if (restart[c]) begin
+          wrapped_q <= 1'b0;
+        end else if (store[c] && RingSizeW'(write_ptr) == ring_size_q[c] - RingSizeW'(1)) begin
+          wrapped_q <= 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (live) begin
+        c_ring_full : cover (used[c] == ring_size_q[c]);
+        c_ring_wrapped : cover (store[c] && wrapped_q && write_ptr == '0);
+        c_packet_disabled : cover (packet_end && first_q == BeatDisabled);
+        c_packet_inactive : cover (packet_end && first_q == BeatInactive);
+        c_packet_overrun : cover (packet_end && first_q == BeatOverrun);
+        c_packet_bad_header : cover (packet_end && first_q == BeatBadHeader);
+        c_tlast_early : cover (hit && kind == BeatBadLast && in_last);
+        c_tlast_missing : cover (hit && kind == BeatBadLast && !in_last);
+      end
     end
   end
 
