@@ -89,7 +89,8 @@ llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
 The table lists each property, the size at which it is proved, the method and
 the depth. A bounded check (bmc) covers every run of the stated number of
 cycles from reset. The unbounded FIFO proofs use property-directed reachability
-(abc pdr).
+(abc pdr). The unbounded ingress proof uses k-induction with the lemmas of
+section 3.3.
 
 .. list-table::
    :header-rows: 1
@@ -134,19 +135,33 @@ cycles from reset. The unbounded FIFO proofs use property-directed reachability
        counts it from the init message
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
-     - bmc (smtbmc)
-     - 14
-   * - A beat is stored only against a credit and written inside its ring
+     - k-induction (smtbmc)
+     - unbounded
+   * - A beat is stored only against a credit and written inside its ring, and
+       the input SRAM is written only for a stored beat
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
-     - bmc (smtbmc)
-     - 14
+     - k-induction (smtbmc)
+     - unbounded
    * - A cycle with no beat, release, credit or init for a cell leaves that
-       cell's counters, parser, pointers and events unchanged
+       cell's credits, pointers, write address, parser, packet counts and
+       events unchanged
+     - mzd_ingress
+     - 2 cells, 1 engine, NR_MAX 4
+     - k-induction (smtbmc)
+     - unbounded
+   * - The ingress lemmas of section 3.3
+     - mzd_ingress
+     - 2 cells, 1 engine, NR_MAX 4
+     - k-induction (smtbmc)
+     - unbounded
+   * - A beat that the sender sends against a credit it counts from an init
+       message is never an overrun, unless its cell is initialized or cleared
+       when the beat arrives (fails, section 4)
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
      - bmc (smtbmc)
-     - 14
+     - 12
    * - Per cell, records leave in commit order, whole, TLAST on the last beat,
        none repeated or skipped, a flush never inside a record, the freed
        beats match the record sent
@@ -185,13 +200,76 @@ unreached cover fails ``make formal``.
        four context words streamed (step 18)
      - 20
    * - ingress
-     - the smallest ring full, a store for one cell next to an overrun of the
-       other, a store on the last credit
+     - for each cell: the ring full (step 11), the ring wrapped once and a
+       beat stored at its offset 0 (step 11), a packet of two or more beats
+       dropped whole while the cell is disabled, while it is FAULTED or
+       FLUSHING, and while it has no credit (step 4), a bad header whose
+       later beats are refused by the stopped parser (step 6), TLAST early
+       and TLAST missing (step 6). Also a packet to a TDEST of 2 or more
+       dropped (step 4), an overrun (step 5) and a format fault (step 6) of
+       one cell next to a store of the other, and a store on the last credit
+       (step 11)
      - 16
    * - llr
      - three 3-beat records of one cell, a record after a flush, records of
        both cells in turn
      - 12
+
+3.3 Ingress Lemmas
+------------------
+
+The ingress properties alone are not inductive, because the induction step
+may start in a state that reset never reaches, such as a release pointer
+outside its ring or a credit message for a cell that holds no credit. The
+harness therefore proves the lemmas below as well, and with them the
+induction closes at a depth of 2 cycles. ``ingress/prove`` runs at a depth of
+12 cycles, so a fault that shows within 12 cycles of reset is reported with a
+trace from reset, and a later one as a failed induction step, which also
+fails the task.
+
+In the table, a message of a cell is the credit message register
+(``msg_*_q`` of ``mzd_ingress_credit``) holding that cell, and it is current
+while it is not marked stale. A cell is empty when its credit count, stored
+beats and pending total are zero and no current message of it returns
+freed beats. The lemmas hold for each cell.
+
+=========================  ====================================================
+Lemma                      Statement
+=========================  ====================================================
+``a_balance``              credit count, pending total, stored beats and the
+                           beats of a current message add up to the ring size
+                           at most
+``a_release_ptr_in_ring``  the release pointer lies inside the ring (any
+                           pointer is allowed for a ring of size 0)
+``a_write_ptr_in_ring``    the write pointer of an enabled cell lies inside
+                           the ring, except in the cell's init cycle
+``a_write_addr_tracks``    the write address of an enabled cell is the ring
+                           base plus the write pointer, except in the cell's
+                           init cycle
+``a_init_pending_alone``   while an init message is pending, the cell is empty
+                           and has no current message
+``a_init_msg_size``        every init message on the port, current or stale,
+                           carries the ring size
+``a_init_sent_alone``      while a current init message is on the port, the
+                           cell is empty and no other init is pending
+``a_disabled_empty``       a disabled cell outside its clear cycle, and every
+                           cell in its init cycle, is empty, with no init
+                           pending and no current message
+``a_sender_idle``          until the sender counts a cell's credits, it holds
+                           none and the cell is empty
+``a_sender_match``         while the sender counts, its count equals the
+                           cell's credit count, or the cell is empty and the
+                           sender holds a whole ring from a stale init message
+``a_stale_ignored``        the sender does not count the credits of a cell
+                           whose stale message is on the port
+=========================  ====================================================
+
+Note that a stale init message is still sent, so the sender can count a whole
+ring for a cell that holds no credit until its current init message arrives.
+Beats sent in that window are overruns, which the properties above allow and
+``ingress/sender`` does not (section 4). Every lemma is also an assertion of the bound checker, which checks it at
+eight cells in ``unit:ingress``. The unit test gives its unused cells a ring
+size of 0, hence the exception in ``a_release_ptr_in_ring``.
 
 4. Results
 ==========
@@ -201,15 +279,18 @@ parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
 the task is listed in ``dv/known_failures.txt``. A cover task passes only when
 every cover is reached. The table gives the results of ``make formal`` with
 ``MZD_JOBS=2``, which took 132 s in total on a machine shared with other
-jobs.
+jobs. The ingress rows are from
+``make formal FORMAL_TASKS="ingress/prove ingress/cover ingress/sender"``
+with ``MZD_JOBS=2``, which took 27 s.
 
 ==========================  ==========  ========
 Task                        Result      Time (s)
 ==========================  ==========  ========
 ``fifo/prove_d3``           PASS        1
 ``fifo/prove_d4``           PASS        2
-``ingress/bmc``             PASS        55
-``ingress/cover``           PASS        2
+``ingress/prove``           PASS        27
+``ingress/cover``           PASS        8
+``ingress/sender``          FAIL known  6
 ``llr/bmc``                 PASS        75
 ``llr/cover``               PASS        17
 ``sched/bmc_e1``            PASS        17
@@ -236,6 +317,29 @@ Software can reach the case by writing ``CTRL.ENABLE`` repeatedly during a
 flush, which the register rules allow. ``unit:sched``
 (``sched_flush_reenable_turn``) drives the same stimulus in simulation.
 
+``ingress/sender`` fails ``a_credited_no_overrun`` at step 8 and is listed in
+``dv/known_failures.txt``. The case it found is listed below.
+
+* Stimulus: cell 1 is enabled, and its init message waits on the credit port
+  while the sender holds ready low. The cell is flushed, cleared and enabled
+  again, which queues a second init message. The sender then takes the
+  waiting message and sends a beat to the cell in the next cycle.
+* Expected: a beat sent against the credits of an init message is stored.
+* Seen: the waiting message is still sent. It is marked stale, so the
+  ingress does not add it, but it carries the init flag and the ring size,
+  so the sender counts a whole ring. The current init message is still held
+  behind ready when the beat arrives, the cell has no credit, and the beat is
+  an overrun (``ev_overrun_o``), on which the scheduler faults the cell.
+
+The scheduling document (section 1.3) states that the sender rule makes a
+held message harmless. That holds for a message that returns freed beats,
+but not for a held init message, which the sender cannot tell from the
+current one. Read from the RTL, the case needs a flush that completes while
+the init message waits on the port. With the delivery of stale init messages
+assumed away, the property held in a bounded run of 16 cycles outside the
+target. The bound checker carries the same assertion, and ``unit:ingress``
+passes with it, so the unit test does not reach the case.
+
 4.1 Fault checks
 ----------------
 
@@ -254,7 +358,16 @@ to show that it can fail. The table lists the faults and what found them.
    * - drain TLAST one beat early inside a record
      - ``llr/bmc`` (``a_out_last``, step 6)
    * - ingress stores a beat without a credit
-     - ``ingress/bmc`` (``a_store_has_credit``, step 3)
+     - ``ingress/prove`` (``a_store_has_credit``, step 3)
+   * - the credit port adds a message held over its cell's clear (stale flag
+       ignored)
+     - ``ingress/prove`` (``a_disabled_empty``, step 6). With the lemmas
+       turned into covers, a bounded run fails ``a_sender_in_ring`` at step 7,
+       because the cell stores a beat in its init cycle on the stale credit.
+   * - the pending total of a cell is kept when the credit port takes it
+     - ``ingress/prove`` (``a_balance``, step 8). With the lemmas turned into
+       covers, a bounded run fails ``a_credit_in_ring`` and
+       ``a_sender_in_ring`` at step 10.
    * - FIFO read pointer without wrap at depth 3
      - ``fifo/prove_d3`` (abc pdr found the failure at frame 8, then sby
        stopped with ERROR while it converted the trace)
@@ -273,13 +386,25 @@ that a change of the RTL inside a unit can break.
      - Read by
    * - ``u_dut.u_stream.u_ctx_ram.g_macro[0].u_ram.tracked_addr_q`` (the RAM model)
      - sched harness
-   * - ``store_o``, ``used_q``, ``credit_q``, ``write_ptr_q``, ``release_ptr_q``,
-       ``state_q``, ``remain_q`` and ``vec_left_q`` of ``u_dut.g_cell[c].u_cell``
+   * - ``store_o`` and ``format_fault`` of ``u_dut.g_cell[c].u_cell``
+     - ingress harness
+   * - ``overrun``, ``used_q``, ``credit_q``, ``pend_beats_q``, ``pend_init_q``,
+       ``write_ptr_q``, ``write_addr_q``, ``release_ptr_q``, ``state_q``,
+       ``remain_q``, ``vec_left_q``, ``vec_beats_q`` and ``hdr_pending_q`` of
+       ``g_cell[c].u_cell`` in the ingress
+     - ingress harness and checker
+   * - ``vec_count_q`` of ``g_cell[c].u_cell`` in the ingress
+     - ingress checker
+   * - ``msg_valid_q``, ``msg_stale_q``, ``msg_cell_q``, ``msg_beats_q`` and
+       ``msg_init_q`` of ``u_credit`` in the ingress
+     - ingress harness and checker
+   * - ``beat_hit``, ``in_valid_q``, ``in_last_q`` and ``dest_legal`` of
+       ``u_dut``
      - ingress harness
    * - ``wr_valid_i`` and ``wr_addr_i`` of ``u_dut.u_banks``
      - ingress harness
    * - ``push``, ``pop`` and ``count_q`` of ``mzd_fifo``
      - FIFO checker
-   * - ``beat_hit``, ``store``, ``hdr_take``, ``used``, ``wr_valid_q`` and
-       ``wr_addr_q`` of ``mzd_ingress``
+   * - ``beat_hit``, ``store``, ``hdr_take``, ``wr_valid_q`` and ``wr_addr_q``
+       of ``mzd_ingress``
      - ingress checker

@@ -5,19 +5,25 @@
 [tasks]
 prove
 cover
+sender
 
 [options]
 prove: mode prove
 prove: depth 12
 cover: mode cover
 cover: depth 16
+sender: mode bmc
+sender: depth 12
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
+sender: smtbmc yices
 
 [script]
-read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_ingress_hdr_decode.sv mzd_ingress_header.sv mzd_ingress_cell.sv mzd_ingress_credit.sv mzd_ingress_banks.sv mzd_ingress_rdport.sv mzd_ingress.sv ingress_formal.sv --top ingress_formal
+prove: read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_ingress_hdr_decode.sv mzd_ingress_header.sv mzd_ingress_cell.sv mzd_ingress_credit.sv mzd_ingress_banks.sv mzd_ingress_rdport.sv mzd_ingress.sv ingress_formal.sv --top ingress_formal
+cover: read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_ingress_hdr_decode.sv mzd_ingress_header.sv mzd_ingress_cell.sv mzd_ingress_credit.sv mzd_ingress_banks.sv mzd_ingress_rdport.sv mzd_ingress.sv ingress_formal.sv --top ingress_formal
+sender: read_slang -G CheckSender=1 mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_ingress_hdr_decode.sv mzd_ingress_header.sv mzd_ingress_cell.sv mzd_ingress_credit.sv mzd_ingress_banks.sv mzd_ingress_rdport.sv mzd_ingress.sv ingress_formal.sv --top ingress_formal
 prep -top ingress_formal
 setundef -undriven -anyseq
 

@@ -4,7 +4,9 @@
 
 module ingress_formal
   import mzd_pkg::*;
-(
+#(
+    parameter bit CheckSender = 1'b0
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input mzd_axis_in_req_t             axis_req_i,
@@ -406,6 +408,31 @@ module ingress_formal
       if (live && quiet_q) begin
         a_quiet_state : assert (now == before_q);
         a_quiet_events : assert (!ev_overrun[c] && !ev_drop[c] && !ev_format[c]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Beats sent against counted credits
+  // ===========================================================================
+
+  // The beat still in the input register has taken one of the sender's
+  // credits that the sender view has not yet taken off.
+  for (genvar c = 0; c < NumCells; c++) begin : g_credited
+    logic sent_ok_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sent_ok_q <= 1'b0;
+      end else begin
+        sent_ok_q <= axis_req_i.tvalid && axis_rsp.tready && axis_req_i.tdest == DestW'(c)
+            && counting_q[c] && available_q[c] > RingSizeW'(u_dut.beat_hit[c]) && !restart[c];
+      end
+    end
+
+    always_comb begin
+      if (CheckSender && live && sent_ok_q && !restart[c]) begin
+        a_credited_no_overrun : assert (!u_dut.g_cell[c].u_cell.overrun);
       end
     end
   end

@@ -8,24 +8,26 @@ module mzd_ingress_sva
     parameter  mzd_pkg::mzd_cfg_t Cfg      = mzd_pkg::MzdCfgDefault,
     localparam int unsigned       NumCells = Cfg.num_cells
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input mzd_credit_req_t                credit_req_o,
-    input mzd_credit_rsp_t                credit_rsp_i,
-    input mzd_cell_cfg_t   [NumCells-1:0] cell_cfg_i,
-    input logic            [NumCells-1:0] cell_enabled_i,
-    input logic            [NumCells-1:0] cell_init_i,
-    input logic            [NumCells-1:0] cell_clear_i,
-    input logic            [NumCells-1:0] ev_overrun_o,
-    input logic            [NumCells-1:0] ev_drop_o,
-    input logic            [NumCells-1:0] ev_format_o,
-    input logic                           release_valid_i,
-    input logic            [   CellW-1:0] release_cell_i,
-    input logic            [NumCells-1:0] beat_hit,
-    input logic            [NumCells-1:0] store,
-    input logic            [NumCells-1:0] hdr_take,
-    input logic                           wr_valid_q,
-    input logic            [ InAddrW-1:0] wr_addr_q
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input mzd_axis_in_req_t                axis_req_i,
+    input mzd_axis_in_rsp_t                axis_rsp_o,
+    input mzd_credit_req_t                 credit_req_o,
+    input mzd_credit_rsp_t                 credit_rsp_i,
+    input mzd_cell_cfg_t    [NumCells-1:0] cell_cfg_i,
+    input logic             [NumCells-1:0] cell_enabled_i,
+    input logic             [NumCells-1:0] cell_init_i,
+    input logic             [NumCells-1:0] cell_clear_i,
+    input logic             [NumCells-1:0] ev_overrun_o,
+    input logic             [NumCells-1:0] ev_drop_o,
+    input logic             [NumCells-1:0] ev_format_o,
+    input logic                            release_valid_i,
+    input logic             [   CellW-1:0] release_cell_i,
+    input logic             [NumCells-1:0] beat_hit,
+    input logic             [NumCells-1:0] store,
+    input logic             [NumCells-1:0] hdr_take,
+    input logic                            wr_valid_q,
+    input logic             [ InAddrW-1:0] wr_addr_q
 );
 
   // ===========================================================================
@@ -182,6 +184,13 @@ module mzd_ingress_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         quiet[c] |=> !ev_overrun_o[c] && !ev_drop_o[c] && !ev_format_o[c]);
 
+    // one credit set aside for the beat still in the input register
+    a_credited_no_overrun :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        axis_req_i.tvalid && axis_rsp_o.tready && axis_req_i.tdest == DestW'(c) && !restart
+        && counting_q[c] && available_q[c] > (RingSizeW + 1)'(beat_hit[c])
+        |=> restart || !g_cell[c].u_cell.overrun);
+
     // lemmas that make the properties above inductive
     a_balance :
     assert property (@(posedge clk_i) disable iff (!rst_ni) balance[c] <= 32'(size));
@@ -237,6 +246,8 @@ bind mzd_ingress mzd_ingress_sva #(
 ) u_ingress_sva (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .axis_req_i     (axis_req_i),
+    .axis_rsp_o     (axis_rsp_o),
     .credit_req_o   (credit_req_o),
     .credit_rsp_i   (credit_rsp_i),
     .cell_cfg_i     (cell_cfg_i),
