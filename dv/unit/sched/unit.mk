@@ -18,7 +18,8 @@ SCHED_RTL := rtl/pkg/mzd_pkg.sv \
              rtl/sched/mzd_sched.sv
 SCHED_TB  := dv/unit/sched/tb_mzd_sched.sv \
              dv/formal/fifo/mzd_fifo_sva.sv \
-             dv/formal/sched/mzd_sched_sva.sv
+             dv/formal/sched/mzd_sched_sva.sv \
+             dv/formal/progress/mzd_progress_sva.sv
 
 .PHONY: all run run-fairness
 all: run

@@ -1,0 +1,159 @@
+// =============================================================================
+// mzd_progress_sva.sv : bound checker for DWRR progress
+// =============================================================================
+
+module mzd_progress_sva
+  import mzd_pkg::*;
+#(
+    parameter  mzd_pkg::mzd_cfg_t Cfg        = mzd_pkg::MzdCfgDefault,
+    localparam int unsigned       NumCells   = Cfg.num_cells,
+    localparam int unsigned       NumEngines = Cfg.num_engines,
+    localparam int unsigned       RecBeatsW  = OutAddrW + 1
+) (
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input mzd_cell_cfg_t   [  NumCells-1:0]                cell_cfg_i,
+    input mzd_cell_state_e [  NumCells-1:0]                cell_state_i,
+    input logic            [  NumCells-1:0]                cell_reset_i,
+    input logic            [  NumCells-1:0][VecCountW-1:0] vec_count_i,
+    input logic            [  NumCells-1:0]                cur_ready_i,
+    input logic            [  NumCells-1:0]                jobs_full_i,
+    input logic            [NumEngines-1:0]                engine_space_i,
+    input logic            [NumEngines-1:0]                job_valid_i,
+    input mzd_job_t        [NumEngines-1:0]                job_i,
+    input logic            [NumEngines-1:0]                job_ready_i,
+    input logic            [NumEngines-1:0]                rd_req_valid_i,
+    input logic            [NumEngines-1:0]                rd_req_ready_i,
+    input logic                                            dispatch_valid_i,
+    input logic            [     CellW-1:0]                dispatch_cell_i,
+    input logic            [ RecBeatsW-1:0]                dispatch_rec_i,
+    input logic                                            out_free_valid_i,
+    input logic            [     CellW-1:0]                out_free_cell_i,
+    input logic            [ RecBeatsW-1:0]                out_free_beats_i
+);
+
+  localparam int unsigned WaitW = 16;
+  localparam int unsigned RoomMax = QuantumVectors * RecBeatsMax;
+
+  // ===========================================================================
+  // Cell accounting from the ports
+  // ===========================================================================
+
+  logic [NumCells-1:0][VecCountW-1:0] dispatched_q;
+  logic [NumCells-1:0][RingSizeW-1:0] out_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatched_q <= '0;
+      out_used_q   <= '0;
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        if (cell_reset_i[c]) begin
+          dispatched_q[c] <= '0;
+          out_used_q[c]   <= '0;
+        end else begin
+          if (dispatch_valid_i && dispatch_cell_i == CellW'(c)) begin
+            // every engine port carries the same descriptor
+            dispatched_q[c] <= dispatched_q[c] + VecCountW'(job_i[0].vectors);
+          end
+          out_used_q[c] <= out_used_q[c]
+              + ((dispatch_valid_i && dispatch_cell_i == CellW'(c)) ? RingSizeW'(dispatch_rec_i) : '0)
+              - ((out_free_valid_i && out_free_cell_i == CellW'(c)) ? RingSizeW'(out_free_beats_i)
+                                                                     : '0);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Eligible cells and wait counters
+  // ===========================================================================
+
+  logic                           held;
+  logic [NumCells-1:0]            waiting;
+  logic [NumCells-1:0]            served;
+  logic [NumCells-1:0][WaitW-1:0] bound;
+  logic [NumCells-1:0][WaitW-1:0] wait_q;
+
+  always_comb begin
+    // no free job slot, or a handshake pending
+    held = (job_ready_i & engine_space_i) == '0 || (job_valid_i & ~job_ready_i) != '0
+        || (rd_req_valid_i & ~rd_req_ready_i) != '0;
+
+    for (int c = 0; c < NumCells; c++) begin
+      logic [RingSizeW-1:0] out_size;
+      logic [RingSizeW-1:0] room_needed;
+
+      out_size = cell_cfg_i[c].out_size;
+      room_needed = (out_size < RingSizeW'(RoomMax)) ? out_size : RingSizeW'(RoomMax);
+      waiting[c] = cell_state_i[c] == CellActive && cur_ready_i[c] && !jobs_full_i[c]
+                && vec_count_i[c] - dispatched_q[c] >= VecCountW'(QuantumVectors)
+                && out_used_q[c] <= out_size && out_size - out_used_q[c] >= room_needed;
+
+      served[c] = 1'b0;
+      for (int e = 0; e < NumEngines; e++) begin
+        if (job_valid_i[e] && job_ready_i[e] && job_i[e].cell_id == CellW'(c)) begin
+          served[c] = 1'b1;
+        end
+      end
+
+      // one turn of 32 x weight + 31 one-vector jobs of every other cell, plus
+      // a wasted turn and the issue of the cell itself
+      bound[c] = WaitW'(10);
+      for (int other = 0; other < NumCells; other++) begin
+        if (other != c) begin
+          bound[c] = bound[c] + WaitW'(160 * int'(cell_cfg_i[other].weight) + 160);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        if (!waiting[c] || served[c]) begin
+          wait_q[c] <= '0;
+        end else if (!held) begin
+          wait_q[c] <= wait_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    a_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[c] <= bound[c]);
+  end
+
+endmodule
+
+bind mzd_sched mzd_progress_sva #(
+    .Cfg(Cfg)
+) u_progress_sva (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cell_cfg_i      (cell_cfg_i),
+    .cell_state_i    (state_q),
+    .cell_reset_i    (cell_reset),
+    .vec_count_i     (vec_count_i),
+    .cur_ready_i     (cur_ready),
+    .jobs_full_i     (jobs_full),
+    .engine_space_i  (ref_space & queue_space),
+    .job_valid_i     (job_valid_o),
+    .job_i           (job_o),
+    .job_ready_i     (job_ready_i),
+    .rd_req_valid_i  (rd_req_valid_o),
+    .rd_req_ready_i  (rd_req_ready_i),
+    .dispatch_valid_i(dispatch_valid),
+    .dispatch_cell_i (dispatch_cell),
+    .dispatch_rec_i  (dispatch_rec),
+    .out_free_valid_i(out_free_valid_i),
+    .out_free_cell_i (out_free_cell_i),
+    .out_free_beats_i(out_free_beats_i)
+);
