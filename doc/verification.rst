@@ -51,6 +51,7 @@ Checker                                      Bound into
 ``dv/formal/sched/mzd_sched_sva.sv``         ``mzd_sched``
 ``dv/formal/ingress/mzd_ingress_sva.sv``     ``mzd_ingress``
 ``dv/formal/llr/mzd_llr_sva.sv``             ``mzd_llr``
+``dv/formal/progress/mzd_progress_sva.sv``   ``mzd_sched``
 ===========================================  ====================================
 
 2. Assumptions
@@ -78,6 +79,10 @@ ingress  cell states follow section 2.1 of the scheduling document, rings are
 llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
          when it fits, a flush only on an idle cell and never with a commit
          of that cell
+dwrr     weights of 1 to 4 and output rings of 3 to 1,024 beats stay fixed,
+         a cell is reset only while it is not ACTIVE, the current tile's
+         count is above the cell's next vector index, the drain frees only
+         reserved output beats
 =======  ======================================================================
 
 3. Properties
@@ -154,6 +159,12 @@ cycles from reset. The unbounded FIFO proofs use property-directed reachability
      - 2 cells
      - bmc (smtbmc)
      - 10
+   * - A cell that stays eligible receives a job within B cycles that the
+       engine does not hold (section 3.3)
+     - mzd_sched_dwrr
+     - 2 and 3 cells, 1 engine, weights 1 to 4
+     - k-induction (smtbmc bitwuzla)
+     - unbounded (induction length 10)
 
 The depths were chosen as the deepest that finish in about two minutes each.
 At 17 cycles the scheduler proof reaches a second job of one tile and the
@@ -162,8 +173,9 @@ engine only at step 18 and no job is committed, because a context stream is 25
 words long. The commit and context-data properties of the scheduler are
 therefore exercised in full only by the bound checker in ``unit:sched``. The
 progress property (a backlogged eligible cell receives a job within a bound)
-is not proved, because the scheduler proof does not reach the length of one
-DWRR turn of another cell. Unbounded proofs with abc pdr were run on the
+is beyond the scheduler proof, which does not reach the length of one DWRR
+turn of another cell, so it is proved on ``mzd_sched_dwrr`` alone by
+k-induction (section 3.3). Unbounded proofs with abc pdr were run on the
 scheduler, ingress and drain harnesses and had not closed after 10 to 20
 minutes each, so they are not part of the target.
 
@@ -192,6 +204,79 @@ unreached cover fails ``make formal``.
      - three 3-beat records of one cell, a record after a flush, records of
        both cells in turn
      - 12
+   * - progress
+     - cell 0 waits 40 counted cycles while every other cell receives jobs,
+       then its job is accepted (step 42 with two cells and with three)
+     - 50
+
+3.3 Progress
+------------
+
+The progress harness (``dv/formal/progress/progress_formal.sv``) drives
+``mzd_sched_dwrr`` alone with two or three cells and one engine. Cell states,
+vector counts, ready tiles, tile meta, job FIFO room and every engine
+handshake are free within the assumptions of section 2. A cell is eligible in
+a cycle when all of the following hold:
+
+* it is ACTIVE, its current tile is ready and its job FIFO has room,
+* at least 32 of its vectors are present and not issued (``vec_count_i``
+  minus the vectors dispatched),
+* the free part of its output ring holds a whole job, taken as the smaller
+  of the ring size and 96 beats.
+
+A cycle is held by the engine when no engine has ``job_ready_i`` and a free
+job slot together, or when a job or read handshake is pending. Each cell has a
+wait counter that counts the cycles not held while the cell stays eligible,
+and that clears when a job of the cell is accepted or the cell is no longer
+eligible. The property is that the counter of cell c never exceeds
+
+  B = 160 x (sum over the other cells j of (w_j + 1)) + 10
+
+While a cell waits, the round robin gives every other cell at most one turn.
+A turn issues at most 32 w + 31 vectors, every job takes at least one vector
+and five cycles (load, size, check, engine choice and handshake), and the
+turn start, the closing load, size and check, and the idle cycle add five,
+so a turn lasts at
+most 160 w + 160 counted cycles. The waiting cell can also lose the turn it
+is in, which costs up to four cycles, and then needs six cycles from the idle
+state to its own handshake.
+
+If the engine side never holds the issue for more than N - 1 cycles in a row,
+the wait is therefore at most N x (B + 1) cycles. The table lists B for
+equal weights.
+
+=========  ================  ================
+Cells      All weights 1     All weights 4
+=========  ================  ================
+2          330 cycles        810 cycles
+3          650 cycles        1,610 cycles
+8          2,250 cycles      5,610 cycles
+=========  ================  ================
+
+The figures for two and three cells are proved. The row for eight cells is
+the bound that the checker applies in ``unit:sched``, where the property is
+checked in simulation only. The bound is for one-vector jobs, which tiles of
+one vector or output rings of three beats produce. It has not been shown to
+be reached, because the covers stop at 40 counted cycles.
+
+The proof is a k-induction of length 10. It proves, along with the property,
+the invariants listed below, which the harness asserts.
+
+* For each eligible cell, the wait counter plus a remaining count is at most
+  B. The remaining count bounds the counted cycles left before the cell's
+  handshake and is computed from the turn state, the turn cell, the deficits,
+  the arbiter's next pick and whether the loaded job can be issued.
+* The harness's counts of dispatched vectors and reserved output beats equal
+  those of ``mzd_sched_dwrr``.
+* Every deficit is at most 32 w + 31, and the loaded deficit and job size
+  match the deficit of the turn cell during a job.
+* The arbiter mask follows the turn cell, and the issue registers are busy
+  only in the issue state.
+
+Weights are fixed for a run, so a weight change during a wait is not covered.
+Two or more engines, cells with fewer than 32 vectors present (short jobs of a
+stalled cell) and the rest of ``mzd_sched`` (slots, retirement, context
+streams) are outside the proof.
 
 4. Results
 ==========
@@ -215,7 +300,15 @@ Task                        Result      Time (s)
 ``sched/bmc_e1``            PASS        17
 ``sched/bmc_reenable``      PASS        53
 ``sched/cover_e1``          PASS        30
+``progress/prove_c2``       PASS        4
+``progress/prove_c3``       PASS        22
+``progress/cover_c2``       PASS        17
+``progress/cover_c3``       PASS        24
 ==========================  ==========  ========
+
+The progress rows were measured in a run of those four tasks alone, with
+``make formal FORMAL_TASKS="progress/prove_c2 progress/prove_c3
+progress/cover_c2 progress/cover_c3" MZD_JOBS=2``, which took 45 s.
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
 scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The
@@ -258,6 +351,10 @@ to show that it can fail. The table lists the faults and what found them.
    * - FIFO read pointer without wrap at depth 3
      - ``fifo/prove_d3`` (abc pdr found the failure at frame 8, then sby
        stopped with ERROR while it converted the trace)
+   * - ``mzd_sched_dwrr`` keeps the turn of a cell that fails its check and
+       loads its job again instead of going idle
+     - ``progress/prove_c2`` and ``progress/prove_c3`` (``a_remain``, step 7)
+       and ``unit:sched`` (``a_progress`` of cell 3 in ``sched_job_size``)
 
 5. Internal Signals
 ===================
@@ -283,3 +380,15 @@ that a change of the RTL inside a unit can break.
    * - ``beat_hit``, ``store``, ``hdr_take``, ``used``, ``wr_valid_q`` and
        ``wr_addr_q`` of ``mzd_ingress``
      - ingress checker
+   * - ``turn_state_q`` (and the order of ``turn_state_e``), ``turn_cell_q``,
+       ``deficit_q``, ``vec_count_q``, ``dispatched_q``, ``next_index_q``,
+       ``out_used_q``, ``candidate_valid``, ``candidate_pick``, ``eligible``,
+       ``job_pend_q``, ``rd_pend_q``, ``issue_engine_q``, ``size_q``,
+       ``load_ready_q``, ``load_deficit_q``, ``load_present_q``,
+       ``load_index_q``, ``load_meta_q``, ``load_cfg_q`` and
+       ``u_turn_rr.mask_q`` of ``u_dut``
+     - progress harness
+   * - ``state_q``, ``cell_reset``, ``cur_ready``, ``jobs_full``,
+       ``ref_space``, ``queue_space``, ``dispatch_valid``, ``dispatch_cell``
+       and ``dispatch_rec`` of ``mzd_sched``
+     - progress checker
