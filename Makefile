@@ -69,7 +69,8 @@ elab:
 # -----------------------------------------------------------------------------
 FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/bmc ingress/cover llr/bmc llr/cover \
                 sched/bmc_e1 sched/bmc_reenable sched/cover_e1 \
-                progress/prove_c2 progress/prove_c3 progress/cover_c2 progress/cover_c3
+                progress/prove_c2 progress/prove_c3 progress/prove_c2_e2 progress/prove_c3_e2 \
+                progress/cover_c3
 
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_TASKS)

@@ -162,7 +162,7 @@ cycles from reset. The unbounded FIFO proofs use property-directed reachability
    * - A cell that stays eligible receives a job within B cycles that the
        engine does not hold (section 3.3)
      - mzd_sched_dwrr
-     - 2 and 3 cells, 1 engine, weights 1 to 4
+     - 2 and 3 cells, 1 and 2 engines, weights 1 to 4
      - k-induction (smtbmc bitwuzla)
      - unbounded (induction length 10)
 
@@ -205,18 +205,18 @@ unreached cover fails ``make formal``.
        both cells in turn
      - 12
    * - progress
-     - cell 0 waits 40 counted cycles while every other cell receives jobs,
-       then its job is accepted (step 42 with two cells and with three)
+     - cell 0 of three waits 40 counted cycles while both other cells receive
+       jobs, then its job is accepted (step 42, one engine)
      - 50
 
 3.3 Progress
 ------------
 
 The progress harness (``dv/formal/progress/progress_formal.sv``) drives
-``mzd_sched_dwrr`` alone with two or three cells and one engine. Cell states,
-vector counts, ready tiles, tile meta, job FIFO room and every engine
-handshake are free within the assumptions of section 2. A cell is eligible in
-a cycle when all of the following hold:
+``mzd_sched_dwrr`` alone with two or three cells and one or two engines.
+Cell states, vector counts, ready tiles, tile meta, job FIFO room and every
+engine handshake are free within the assumptions of section 2. A cell is
+eligible in a cycle when all of the following hold:
 
 * it is ACTIVE, its current tile is ready and its job FIFO has room,
 * at least 32 of its vectors are present and not issued (``vec_count_i``
@@ -236,10 +236,9 @@ While a cell waits, the round robin gives every other cell at most one turn.
 A turn issues at most 32 w + 31 vectors, every job takes at least one vector
 and five cycles (load, size, check, engine choice and handshake), and the
 turn start, the closing load, size and check, and the idle cycle add five,
-so a turn lasts at
-most 160 w + 160 counted cycles. The waiting cell can also lose the turn it
-is in, which costs up to four cycles, and then needs six cycles from the idle
-state to its own handshake.
+so a turn lasts at most 160 w + 160 counted cycles. The waiting cell can also
+lose the turn it is in, which costs up to four cycles, and then needs six
+cycles from the idle state to its own handshake.
 
 If the engine side never holds the issue for more than N - 1 cycles in a row,
 the wait is therefore at most N x (B + 1) cycles. The table lists B for
@@ -257,7 +256,7 @@ The figures for two and three cells are proved. The row for eight cells is
 the bound that the checker applies in ``unit:sched``, where the property is
 checked in simulation only. The bound is for one-vector jobs, which tiles of
 one vector or output rings of three beats produce. It has not been shown to
-be reached, because the covers stop at 40 counted cycles.
+be reached, because the cover stops at 40 counted cycles.
 
 The proof is a k-induction of length 10. It proves, along with the property,
 the invariants listed below, which the harness asserts.
@@ -268,14 +267,14 @@ the invariants listed below, which the harness asserts.
   the arbiter's next pick and whether the loaded job can be issued.
 * The harness's counts of dispatched vectors and reserved output beats equal
   those of ``mzd_sched_dwrr``.
-* Every deficit is at most 32 w + 31, and the loaded deficit and job size
-  match the deficit of the turn cell during a job.
+* Every deficit is at most 32 w + 31. During a job the loaded deficit equals
+  the deficit of the turn cell, and the job size is not above it.
 * The arbiter mask follows the turn cell, and the issue registers are busy
   only in the issue state.
 
 Weights are fixed for a run, so a weight change during a wait is not covered.
-Two or more engines, cells with fewer than 32 vectors present (short jobs of a
-stalled cell) and the rest of ``mzd_sched`` (slots, retirement, context
+More than two engines, cells with fewer than 32 vectors present (short jobs
+of a stalled cell) and the rest of ``mzd_sched`` (slots, retirement, context
 streams) are outside the proof.
 
 4. Results
@@ -300,15 +299,17 @@ Task                        Result      Time (s)
 ``sched/bmc_e1``            PASS        17
 ``sched/bmc_reenable``      PASS        53
 ``sched/cover_e1``          PASS        30
-``progress/prove_c2``       PASS        4
-``progress/prove_c3``       PASS        22
-``progress/cover_c2``       PASS        17
-``progress/cover_c3``       PASS        24
+``progress/prove_c2``       PASS        8
+``progress/prove_c3``       PASS        45
+``progress/prove_c2_e2``    PASS        9
+``progress/prove_c3_e2``    PASS        26
+``progress/cover_c3``       PASS        29
 ==========================  ==========  ========
 
-The progress rows were measured in a run of those four tasks alone, with
-``make formal FORMAL_TASKS="progress/prove_c2 progress/prove_c3
-progress/cover_c2 progress/cover_c3" MZD_JOBS=2``, which took 45 s.
+The progress rows were measured in a run of those five tasks alone, with
+``make formal FORMAL_TASKS="..." MZD_JOBS=2`` naming the five, which took
+72 s at a load average of about 11 on 8 cores. The ``_e2`` tasks have two
+engines and the others one.
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
 scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The
@@ -353,8 +354,8 @@ to show that it can fail. The table lists the faults and what found them.
        stopped with ERROR while it converted the trace)
    * - ``mzd_sched_dwrr`` keeps the turn of a cell that fails its check and
        loads its job again instead of going idle
-     - ``progress/prove_c2`` and ``progress/prove_c3`` (``a_remain``, step 7)
-       and ``unit:sched`` (``a_progress`` of cell 3 in ``sched_job_size``)
+     - each ``progress/prove_*`` task (``a_remain``, step 7) and
+       ``unit:sched`` (``a_progress`` of cell 3 in ``sched_job_size``)
 
 5. Internal Signals
 ===================

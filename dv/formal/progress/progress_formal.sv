@@ -5,30 +5,37 @@
 module progress_formal
   import mzd_pkg::*;
 #(
-    parameter  int unsigned NumCells = 2,
-    localparam int unsigned CellIdxW = mzd_cell_idx_w(NumCells)
+    parameter  int unsigned NumCells   = 2,
+    parameter  int unsigned NumEngines = 1,
+    localparam int unsigned CellIdxW   = mzd_cell_idx_w(NumCells),
+    localparam int unsigned EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input mzd_cell_cfg_t   [NumCells-1:0]                cell_cfg_i,
-    input mzd_cell_state_e [NumCells-1:0]                cell_state_i,
-    input logic            [NumCells-1:0]                cell_reset_i,
-    input logic            [NumCells-1:0][VecCountW-1:0] vec_count_i,
-    input logic            [NumCells-1:0]                in_stalled_i,
-    input logic            [NumCells-1:0]                unreleased_i,
-    input logic            [NumCells-1:0]                cur_ready_i,
-    input logic            [NumCells-1:0][ CtxSlotW-1:0] cur_slot_i,
-    input mzd_tile_meta_t  [NumCells-1:0]                cur_meta_i,
-    input logic            [NumCells-1:0]                jobs_full_i,
-    input logic                                          engine_space_i,
-    input logic                                          job_ready_i,
-    input logic                                          rd_req_ready_i,
-    input logic                                          out_free_valid_i,
-    input logic            [   CellW-1:0]                out_free_cell_i,
-    input logic            [  OutAddrW:0]                out_free_beats_i
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input mzd_cell_cfg_t   [  NumCells-1:0]                cell_cfg_i,
+    input mzd_cell_state_e [  NumCells-1:0]                cell_state_i,
+    input logic            [  NumCells-1:0]                cell_reset_i,
+    input logic            [  NumCells-1:0][VecCountW-1:0] vec_count_i,
+    input logic            [  NumCells-1:0]                in_stalled_i,
+    input logic            [  NumCells-1:0]                unreleased_i,
+    input logic            [  NumCells-1:0]                cur_ready_i,
+    input logic            [  NumCells-1:0][ CtxSlotW-1:0] cur_slot_i,
+    input mzd_tile_meta_t  [  NumCells-1:0]                cur_meta_i,
+    input logic            [  NumCells-1:0]                jobs_full_i,
+    input logic            [NumEngines-1:0]                engine_space_i,
+    input logic            [NumEngines-1:0]                job_ready_i,
+    input logic            [NumEngines-1:0]                rd_req_ready_i,
+    input logic                                            out_free_valid_i,
+    input logic            [     CellW-1:0]                out_free_cell_i,
+    input logic            [    OutAddrW:0]                out_free_beats_i
 );
 
-  localparam mzd_cfg_t Cfg = '{num_cells: NumCells, nr_max: 4, k_max: 4, num_engines: 1};
+  localparam mzd_cfg_t Cfg = '{
+      num_cells: NumCells,
+      nr_max: 4,
+      k_max: 4,
+      num_engines: NumEngines
+  };
   localparam int unsigned WaitW = 11;
   localparam int unsigned RecBeatsW = OutAddrW + 1;
 
@@ -45,20 +52,20 @@ module progress_formal
   // Device under test
   // ===========================================================================
 
-  logic                        job_valid;
-  mzd_job_t                    job;
-  logic                        rd_req_valid;
-  mzd_rd_req_t                 rd_req;
-  logic                        dispatch_valid;
-  logic        [    CellW-1:0] dispatch_cell;
-  logic                        dispatch_engine;
-  logic                        dispatch_last;
-  logic        [    InAddrW:0] dispatch_release;
-  logic        [RecBeatsW-1:0] dispatch_rec;
-  logic                        accept_valid;
-  logic                        accept_engine;
-  logic        [    CellW-1:0] accept_cell;
-  logic        [ CtxSlotW-1:0] accept_slot;
+  logic        [NumEngines-1:0] job_valid;
+  mzd_job_t    [NumEngines-1:0] job;
+  logic        [NumEngines-1:0] rd_req_valid;
+  mzd_rd_req_t [NumEngines-1:0] rd_req;
+  logic                         dispatch_valid;
+  logic        [     CellW-1:0] dispatch_cell;
+  logic        [EngineIdxW-1:0] dispatch_engine;
+  logic                         dispatch_last;
+  logic        [     InAddrW:0] dispatch_release;
+  logic        [ RecBeatsW-1:0] dispatch_rec;
+  logic                         accept_valid;
+  logic        [EngineIdxW-1:0] accept_engine;
+  logic        [     CellW-1:0] accept_cell;
+  logic        [  CtxSlotW-1:0] accept_slot;
 
   mzd_sched_dwrr #(
       .Cfg(Cfg)
@@ -137,7 +144,7 @@ module progress_formal
           out_used_q[c]   <= '0;
         end else begin
           if (dispatch_valid && dispatch_cell == CellW'(c)) begin
-            dispatched_q[c] <= dispatched_q[c] + VecCountW'(job.vectors);
+            dispatched_q[c] <= dispatched_q[c] + VecCountW'(job[0].vectors);
           end
           out_used_q[c] <= out_used_q[c]
               + ((dispatch_valid && dispatch_cell == CellW'(c)) ? RingSizeW'(dispatch_rec) : '0)
@@ -180,8 +187,8 @@ module progress_formal
 
   always_comb begin
     // the engine side holds the issue: no job slot, or a handshake pending
-    held = !(job_ready_i && engine_space_i) || (job_valid && !job_ready_i)
-        || (rd_req_valid && !rd_req_ready_i);
+    held = (job_ready_i & engine_space_i) == '0 || (job_valid & ~job_ready_i) != '0
+        || (rd_req_valid & ~rd_req_ready_i) != '0;
 
     for (int c = 0; c < NumCells; c++) begin
       room_needed[c] = (out_size_q[c] < RingSizeW'(QuantumVectors * RecBeatsMax))
@@ -190,7 +197,12 @@ module progress_formal
                 && vec_count_i[c] - dispatched_q[c] >= VecCountW'(QuantumVectors)
                 && out_used_q[c] <= out_size_q[c]
                 && WaitW'(out_size_q[c] - out_used_q[c]) >= room_needed[c];
-      served[c] = job_valid && job_ready_i && job.cell_id == CellW'(c);
+      served[c] = 1'b0;
+      for (int e = 0; e < NumEngines; e++) begin
+        if (job_valid[e] && job_ready_i[e] && job[e].cell_id == CellW'(c)) begin
+          served[c] = 1'b1;
+        end
+      end
     end
   end
 
@@ -363,7 +375,7 @@ module progress_formal
   always_comb begin
     if (live) begin
       a_state_known : assert (state <= JobIssue);
-      a_one_engine : assert (u_dut.issue_engine_q == 1'b0);
+      a_issue_engine : assert (int'(u_dut.issue_engine_q) < NumEngines);
       a_turn_cell : assert (int'(turn_cell) < NumCells);
       a_mask_follows_turn :
       assert (mask == mask_after || (int'(turn_cell) == NumCells - 1 && mask == '1));
@@ -380,10 +392,10 @@ module progress_formal
         a_size_nonzero : assert (u_dut.size_q != '0);
       end
       if (state == JobSelect || state == JobIssue) begin
-        a_job_cell : assert (job.cell_id == CellW'(turn_cell));
+        a_job_cell : assert (job[0].cell_id == CellW'(turn_cell));
       end
       if (state == JobSelect) begin
-        a_job_vectors : assert (job.vectors == u_dut.size_q);
+        a_job_vectors : assert (job[0].vectors == u_dut.size_q);
       end
     end
   end
