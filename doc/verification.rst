@@ -95,7 +95,7 @@ The table lists each property, the size at which it is proved, the method and
 the depth. A bounded check (bmc) covers every run of the stated number of
 cycles from reset. The unbounded FIFO proofs use property-directed reachability
 (abc pdr). The unbounded ingress proof uses k-induction with the lemmas of
-section 3.3.
+section 3.4.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +155,7 @@ section 3.3.
      - 2 cells, 1 engine, NR_MAX 4
      - k-induction (smtbmc)
      - unbounded
-   * - The ingress lemmas of section 3.3
+   * - The ingress lemmas of section 3.4
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
      - k-induction (smtbmc)
@@ -191,8 +191,8 @@ progress property (a backlogged eligible cell receives a job within a bound)
 is beyond the scheduler proof, which does not reach the length of one DWRR
 turn of another cell, so it is proved on ``mzd_sched_dwrr`` alone by
 k-induction (section 3.3). Unbounded proofs with abc pdr were run on the
-scheduler, ingress and drain harnesses and had not closed after 10 to 20
-minutes each, so they are not part of the target.
+scheduler and drain harnesses and had not closed after 10 to 20 minutes
+each, so they are not part of the target.
 
 3.2 Covers
 ----------
@@ -299,7 +299,7 @@ More than two engines, cells with fewer than 32 vectors present (short jobs
 of a stalled cell) and the rest of ``mzd_sched`` (slots, retirement, context
 streams) are outside the proof.
 
-3.3 Ingress Lemmas
+3.4 Ingress Lemmas
 ------------------
 
 The ingress properties alone are not inductive, because the induction step

@@ -13,17 +13,24 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# Port delays
+# A unit is laid out alone, while the neighbours that drive and take its ports
+# sit on the same clock tree. The port delays are therefore taken from the
+# clock at one register of the unit, so that after clock tree synthesis the
+# neighbour's flops see the unit's own insertion delay, not an ideal edge.
+# Before that the clock is ideal and the reference pin adds nothing.
+set reference [lindex [all_registers -clock_pins] 0]
+set_input_delay  -max $input_max  -clock clk -reference_pin $reference $data_inputs
+set_input_delay  -min $input_min  -clock clk -reference_pin $reference $data_inputs
+set_output_delay -max $output_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $output_min -clock clk -reference_pin $reference [all_outputs]
 
 # Reset port
 # The layout flow buffers the reset net and times it like a data input. The
 # netlist timing after synthesis (mzd_prelayout set) sees the reset unbuffered,
 # so there it carries no timed path.
-set_input_delay  -max $input_max  -clock clk [get_ports rst_ni]
-set_input_delay  -min $input_min  -clock clk [get_ports rst_ni]
+set_input_delay  -max $input_max  -clock clk -reference_pin $reference [get_ports rst_ni]
+set_input_delay  -min $input_min  -clock clk -reference_pin $reference [get_ports rst_ni]
 if {[info exists mzd_prelayout]} {
   set_false_path -from [get_ports rst_ni]
 }
