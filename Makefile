@@ -68,7 +68,9 @@ elab:
 # Formal
 # -----------------------------------------------------------------------------
 FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/bmc ingress/cover llr/bmc llr/cover \
-                sched/bmc_e1 sched/bmc_reenable sched/cover_e1
+                sched/bmc_e1 sched/bmc_reenable sched/cover_e1 \
+                sched_retire/prove sched_retire/cover sched_stream/prove sched_stream/cover \
+                sched_slots/prove sched_slots/cover sched_links/prove sched_links/cover
 
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_TASKS)

@@ -26,6 +26,15 @@ Yosys reads the sources with ``read_slang``. The RTL assertions are not read
 by the proofs, because sby accepts only immediate assertions or a clocked
 assertion of one expression.
 
+The scheduler is also proved in parts. ``mzd_sched_retire``,
+``mzd_sched_stream`` and ``mzd_sched_slots`` each have a harness of their own
+(``dv/formal/sched_<part>/``) that drives the part's ports freely under the
+assumptions its neighbours guarantee, and ``dv/formal/sched_links/`` proves
+on the whole of ``mzd_sched`` the guarantees that the parts assume of the
+dispatch logic. These proofs are unbounded. They use k-induction, and each
+harness carries the invariants that make its properties inductive, written
+as further assertions that are proved along with them (section 3.1).
+
 The context RAM and the input SRAM are replaced in the proofs by
 ``dv/formal/common/mzd_ram_sp.sv``. It keeps the data of one address, chosen
 freely at reset, and returns an unconstrained word for every other address.
@@ -53,6 +62,20 @@ Checker                                      Bound into
 ``dv/formal/llr/mzd_llr_sva.sv``             ``mzd_llr``
 ===========================================  ====================================
 
+The scheduler parts have checkers of their own, which the sched unit test
+compiles as well. Besides the proved properties, each of them asserts the
+assumptions of its part, so the unit test also checks what the neighbours
+guarantee. The links proved on ``mzd_sched`` are asserted in
+``mzd_sched_sva.sv``. The part checkers are listed below.
+
+====================================================  ======================
+Checker                                               Bound into
+====================================================  ======================
+``dv/formal/sched_retire/mzd_sched_retire_sva.sv``    ``mzd_sched_retire``
+``dv/formal/sched_stream/mzd_sched_stream_sva.sv``    ``mzd_sched_stream``
+``dv/formal/sched_slots/mzd_sched_slots_sva.sv``      ``mzd_sched_slots``
+====================================================  ======================
+
 2. Assumptions
 ==============
 
@@ -72,6 +95,19 @@ sched    an engine ends reads in request order, and ends a job only after its
 sched    the drain frees only committed output beats, ring sizes and weights
          stay fixed, the vector count clears with ``cell_init_o`` and
          ``cell_clear_o``
+sched    retire part: a dispatch has room in its cell's job FIFO and its
+         engine's references and never names a cell that restarts, a cell
+         restarts only with an empty job FIFO, engines end reads in order and
+         a job only after its read
+sched    stream part: prep writes a slot only with the slot's current tile
+         and never while a stream of the slot is due, a new tile enters a slot
+         only then, a stream is queued only with room and only for a slot
+         whose tile is written
+sched    slots part: prep takes free slots and finishes reserved ones, a
+         dispatch takes the ready current tile of an ACTIVE cell, a stream
+         ends only for a job dispatched from its slot, a cell restarts out of
+         DISABLED or FLUSHING with no reservation and no stream due
+sched    links: cell numbers from prep and the drain below the cell count
 ingress  cell states follow section 2.1 of the scheduling document, rings are
          6 to 12 beats, disjoint and fixed, a release frees stored beats of
          an enabled cell only, header and engine reads are idle
@@ -79,6 +115,58 @@ llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
          when it fits, a flush only on an idle cell and never with a commit
          of that cell
 =======  ======================================================================
+
+2.1 Scheduler Parts
+-------------------
+
+An assumption of a scheduler part that another part or the dispatch logic
+must guarantee is proved there. The table below names the proof of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption of a part
+     - Guaranteed by
+   * - retire: room for a dispatch, no dispatch to a restarting cell
+     - ``a_dispatch_room`` (``sched_links/prove``)
+   * - retire: a restart only with an empty job FIFO
+     - ``a_reset_jobs_empty`` (``sched_links/prove``)
+   * - retire: engines end reads and jobs in order
+     - the engines (the assumption on engines above)
+   * - stream: no write and no new tile in a slot with a stream due
+     - ``a_fill_slot`` and ``a_fill_idle`` (``sched_slots/prove``): prep
+       writes only its reserved slot, and that slot has no dispatched job
+       whose stream has not ended. Every stream due belongs to such a job,
+       because ``a_accept_dispatched`` (``sched_links/prove``) queues exactly
+       one stream for each dispatch, with the dispatched slot.
+   * - stream: a stream queued only with room
+     - ``a_accept_dispatched`` (``sched_links/prove``)
+   * - stream: a stream only for a slot whose tile is written
+     - ``a_cur_finished`` and ``a_cur_slot`` (``sched_slots/prove``): a
+       dispatch takes a finished tile n from slot n mod 4, which
+       ``a_accept_dispatched`` carries to the stream, and prep writes a tile
+       before it finishes it
+   * - slots: a dispatch only from the ready tile of an ACTIVE cell
+     - ``a_dispatch_room`` (``sched_links/prove``)
+   * - slots: a stream ends only for a job dispatched from its slot
+     - ``a_stream_end_due`` and ``a_stream_end_own``
+       (``sched_stream/prove``) with ``a_accept_dispatched``
+       (``sched_links/prove``)
+   * - slots: a restart out of DISABLED or FLUSHING with no reservation
+     - the cell state machine of ``mzd_sched``, which restarts a cell on an
+       enable of a DISABLED cell or on a completed flush, and waits for
+       ``prep_busy_i`` to fall
+   * - slots: a restart with no stream due
+     - not proved as one property. It follows from ``a_reset_jobs_empty``
+       (``sched_links/prove``), ``a_empty_all_committed`` and
+       ``a_commit_in_order`` (``sched_retire/prove``, a committed job has
+       ended on its engine), the assumption that an engine ends a job only
+       after its context stream, and ``a_done_after_end``
+       (``sched_stream/prove``, the last word reaches the engine only after
+       its stream has ended), with jobs and streams queued per engine in the
+       same order (``a_accept_dispatched``). ``a_reset_clean`` checks it in
+       ``unit:sched``.
 
 3. Properties
 =============
@@ -89,7 +177,11 @@ llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
 The table lists each property, the size at which it is proved, the method and
 the depth. A bounded check (bmc) covers every run of the stated number of
 cycles from reset. The unbounded FIFO proofs use property-directed reachability
-(abc pdr).
+(abc pdr). The scheduler part proofs use k-induction in smtbmc with the
+bitwuzla solver and an induction length of one cycle, so every property holds
+in every reachable state. The invariants that make them inductive are
+assertions of the same harness and are proved with them. With yices, the
+induction step of the retire harness had not finished after two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -130,6 +222,38 @@ cycles from reset. The unbounded FIFO proofs use property-directed reachability
      - 2 cells, 1 engine
      - bmc (abc bmc3)
      - 17
+   * - Per cell, release and commit in dispatch order, each job once, with the
+       beat counts of its own dispatch, a release only after the job's read,
+       a commit only after its release and records, none without a
+       dispatched job, and an empty job FIFO only when every dispatched job
+       is committed
+     - mzd_sched_retire
+     - 2 cells, 2 engines
+     - k-induction (smtbmc)
+     - unbounded
+   * - Context words reach each engine in word order, with the data that the
+       slot of the engine's own stream held for the tile it had when the
+       stream was queued, and a stream ends on the read of its own last word,
+       before that word reaches the engine, and only for a queued stream
+     - mzd_sched_stream
+     - 2 cells, 2 engines
+     - k-induction (smtbmc)
+     - unbounded
+   * - Prep fills tile n of a cell into slot n mod 4, never into a slot with a
+       dispatched job whose stream has not ended, and dispatch sees the oldest
+       finished tile, with its own tag, in slot n mod 4
+     - mzd_sched_slots
+     - 2 cells
+     - k-induction (smtbmc)
+     - unbounded
+   * - A dispatch takes the ready current tile of an ACTIVE cell into room in
+       its job FIFO, references and stream queue, queues exactly one stream,
+       for its own engine, cell and slot, as the job with that tile's tag is
+       accepted, and a cell restarts only with an empty job FIFO
+     - mzd_sched (links)
+     - 2 cells, 2 engines
+     - k-induction (smtbmc)
+     - unbounded
    * - Credit count at most the ring size, in the ingress and as the sender
        counts it from the init message
      - mzd_ingress
@@ -156,22 +280,28 @@ cycles from reset. The unbounded FIFO proofs use property-directed reachability
      - 10
 
 The depths were chosen as the deepest that finish in about two minutes each.
-At 17 cycles the scheduler proof reaches a second job of one tile and the
-release of a tracked job (section 3.2), but the first context word reaches an
-engine only at step 18 and no job is committed, because a context stream is 25
-words long. The commit and context-data properties of the scheduler are
-therefore exercised in full only by the bound checker in ``unit:sched``. The
+At 17 cycles the whole-unit scheduler proof reaches a second job of one tile
+and the release of a tracked job (section 3.2), but the first context word
+reaches an engine only at step 18 and no job is committed, because a context
+stream is 25 words long. The commit, context-data and slot properties are
+proved without a bound by the scheduler part proofs, whose covers reach
+commits, whole context streams and a slot written again after its jobs
+(section 3.2). A context stream of 25 words reaches the engine in about 40
+cycles, because the word buffer of an engine takes a new read only while it
+holds fewer than two words, counting the one on its way from the RAM. The
 progress property (a backlogged eligible cell receives a job within a bound)
 is not proved, because the scheduler proof does not reach the length of one
 DWRR turn of another cell. Unbounded proofs with abc pdr were run on the
 scheduler, ingress and drain harnesses and had not closed after 10 to 20
-minutes each, so they are not part of the target.
+minutes each, so they are not part of the target. abc pdr on the retire,
+stream and slots harnesses without their invariants had not closed after one
+to five minutes either.
 
 3.2 Covers
 ----------
 
-Each bounded task has a cover task that shows its scenario is reachable. An
-unreached cover fails ``make formal``.
+Each bounded task has a cover task that shows its scenario is reachable, and
+so has each scheduler part proof. An unreached cover fails ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -184,6 +314,26 @@ unreached cover fails ``make formal``.
      - the tracked job released (step 14), a second job of one tile (step 16),
        four context words streamed (step 18)
      - 20
+   * - sched_retire
+     - the tracked job committed (step 5), the tracked job committed from
+       engine 1 after an earlier commit of its cell (step 7), the tracked job
+       committed after eight commits of its cell, so its job FIFO has wrapped
+       (step 21)
+     - 24
+   * - sched_stream
+     - engine 1 takes the last word of a stream of the tracked slot (step 41),
+       then engine 0 takes the tracked word of that slot after the slot
+       received a new tile once the first stream had ended (step 45). The
+       task fixes the inputs to one such schedule, because without it the
+       solver needed minutes for each step past step 26.
+     - 56
+   * - sched_slots
+     - tile 4 of a cell finished into slot 0 after a stream of that slot ended
+       (step 7), a job of tile 5 dispatched from a slot used before (step 9)
+     - 24
+   * - sched_links
+     - a stream queued on engine 1 for a slot other than slot 0 (step 13)
+     - 16
    * - ingress
      - the smallest ring full, a store for one cell next to an overrun of the
        other, a store on the last credit
@@ -258,6 +408,27 @@ to show that it can fail. The table lists the faults and what found them.
    * - FIFO read pointer without wrap at depth 3
      - ``fifo/prove_d3`` (abc pdr found the failure at frame 8, then sby
        stopped with ERROR while it converted the trace)
+   * - ``mzd_sched_retire`` releases the head job of a cell before its read
+       is done
+     - ``sched_retire/prove`` (induction step fails), and the same harness as
+       a bounded check (``a_release_in_order``, step 3)
+   * - ``mzd_sched_stream`` reads the context RAM with the word counter of
+       engine 0 for both engines
+     - ``sched_stream/prove`` (induction step fails), and the same harness as
+       a bounded check (``a_word_data`` of engine 1, step 5)
+   * - ``mzd_sched_slots`` frees a slot after its last job is dispatched
+       without waiting for the job's stream to end
+     - ``sched_slots/prove`` (induction step fails), and the same harness as
+       a bounded check (``a_fill_idle``, step 6)
+   * - ``mzd_sched_dwrr`` names the cell's current slot at the job handshake
+       in place of the slot loaded for the job
+     - ``sched_links/prove`` (``a_accept_dispatched`` in the induction step),
+       and the same harness as a bounded check (``a_accept_dispatched``,
+       step 8)
+
+The bounded checks of the scheduler part faults ran each harness without its
+invariants in smtbmc with yices, 16 cycles deep (12 for the stream), so that
+the first failure names a property rather than an invariant.
 
 5. Internal Signals
 ===================
@@ -283,3 +454,29 @@ that a change of the RTL inside a unit can break.
    * - ``beat_hit``, ``store``, ``hdr_take``, ``used``, ``wr_valid_q`` and
        ``wr_addr_q`` of ``mzd_ingress``
      - ingress checker
+   * - ``head_q``, ``tail_q``, ``count_q``, ``unreleased_q``, ``read_done_q``,
+       ``rec_done_q``, ``released_q``, ``release_beats_q`` and ``rec_beats_q``
+       of ``mzd_sched_retire``, and ``storage_q``, ``read_ptr_q``,
+       ``write_ptr_q`` and ``count_q`` of its ``g_engine[e].u_read_ref`` and
+       ``g_engine[e].u_rec_ref``
+     - sched_retire harness
+   * - ``read_pick``, ``ram_valid_q``, ``ram_engine_q``, ``ram_word_q`` and
+       ``word_q`` of ``mzd_sched_stream``, ``storage_q``, ``read_ptr_q``,
+       ``write_ptr_q`` and ``count_q`` of its ``g_engine[e].u_queue`` and
+       ``g_engine[e].u_words``, and ``tracked_addr_q``, ``tracked_data_q``,
+       ``rdata_q`` and ``free_word`` of the RAM model
+     - sched_stream harness (``read_pick`` also the stream checker)
+   * - ``state_q``, ``streams_q``, ``last_q``, ``meta_q``, ``take_ptr_q``,
+       ``fill_ptr_q`` and ``cur_ptr_q`` of ``mzd_sched_slots``
+     - sched_slots harness
+   * - ``dispatch_valid``, ``dispatch_cell``, ``dispatch_engine``,
+       ``accept_valid``, ``accept_engine``, ``accept_cell``, ``accept_slot``,
+       ``cell_reset``, ``jobs_empty``, ``jobs_full``, ``cur_ready``,
+       ``cur_slot``, ``cur_meta``, ``ref_space`` and ``queue_space`` of
+       ``mzd_sched``
+     - sched_links harness, sched checker
+   * - ``turn_state_q``, ``turn_cell_q``, ``load_slot_q``, ``load_ready_q``,
+       ``load_meta_q``, ``job_q``, ``job_pend_q``, ``rd_pend_q`` and
+       ``issue_engine_q`` of ``u_dut.u_dwrr``, ``count_q`` of
+       ``u_dut.u_retire`` and of ``u_dut.u_stream.g_engine[e].u_queue``
+     - sched_links harness

@@ -7,7 +7,8 @@ module mzd_sched_sva
 #(
     parameter  mzd_pkg::mzd_cfg_t Cfg        = mzd_pkg::MzdCfgDefault,
     localparam int unsigned       NumCells   = Cfg.num_cells,
-    localparam int unsigned       NumEngines = Cfg.num_engines
+    localparam int unsigned       NumEngines = Cfg.num_engines,
+    localparam int unsigned       EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -38,7 +39,23 @@ module mzd_sched_sva
     input logic            [NumEngines-1:0]       job_done_i,
     input logic                                   commit_valid_o,
     input logic            [   CellW-1:0]         commit_cell_o,
-    input logic            [  OutAddrW:0]         commit_beats_o
+    input logic            [  OutAddrW:0]         commit_beats_o,
+    // links between the parts
+    input logic                                   dispatch_valid,
+    input logic            [   CellW-1:0]         dispatch_cell,
+    input logic            [EngineIdxW-1:0]       dispatch_engine,
+    input logic                                   accept_valid,
+    input logic            [EngineIdxW-1:0]       accept_engine,
+    input logic            [   CellW-1:0]         accept_cell,
+    input logic            [CtxSlotW-1:0]         accept_slot,
+    input logic            [NumCells-1:0]         cell_reset,
+    input logic            [NumCells-1:0]         jobs_empty,
+    input logic            [NumCells-1:0]         jobs_full,
+    input logic            [NumCells-1:0]         cur_ready,
+    input logic            [NumCells-1:0][CtxSlotW-1:0] cur_slot,
+    input mzd_tile_meta_t  [NumCells-1:0]         cur_meta,
+    input logic            [NumEngines-1:0]       ref_space,
+    input logic            [NumEngines-1:0]       queue_space
 );
 
   localparam int unsigned CellIdxW = (NumCells > 1) ? $clog2(NumCells) : 1;
@@ -304,6 +321,67 @@ module mzd_sched_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) cell_clear_o[c] |-> jobs_none[c]);
   end
 
+  // ===========================================================================
+  // Links between the parts
+  // ===========================================================================
+
+  // the dispatched job whose context stream is not yet queued
+  logic                  link_pending_q;
+  logic [EngineIdxW-1:0] link_engine_q;
+  logic [   CellW-1:0]   link_cell_q;
+  logic [CtxSlotW-1:0]   link_slot_q;
+  logic [    TagW-1:0]   link_tag_q;
+  logic                  dispatch_ok;
+  logic                  accept_ok;
+  logic                  accept_job_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_pending_q <= 1'b0;
+      link_engine_q  <= '0;
+      link_cell_q    <= '0;
+      link_slot_q    <= '0;
+      link_tag_q     <= '0;
+    end else begin
+      if (accept_valid) begin
+        link_pending_q <= 1'b0;
+      end
+      if (dispatch_valid && int'(dispatch_cell) < NumCells) begin
+        link_pending_q <= 1'b1;
+        link_engine_q  <= dispatch_engine;
+        link_cell_q    <= dispatch_cell;
+        link_slot_q    <= cur_slot[dispatch_cell[CellIdxW-1:0]];
+        link_tag_q     <= cur_meta[dispatch_cell[CellIdxW-1:0]].hdr.tag;
+      end
+    end
+  end
+
+  always_comb begin
+    dispatch_ok = int'(dispatch_cell) < NumCells
+        && cell_state_o[dispatch_cell[CellIdxW-1:0]] == CellActive
+        && !cell_reset[dispatch_cell[CellIdxW-1:0]] && cur_ready[dispatch_cell[CellIdxW-1:0]]
+        && !jobs_full[dispatch_cell[CellIdxW-1:0]] && ref_space[dispatch_engine]
+        && queue_space[dispatch_engine] && !link_pending_q;
+    accept_ok = link_pending_q && accept_engine == link_engine_q && accept_cell == link_cell_q
+        && accept_slot == link_slot_q && queue_space[accept_engine];
+    accept_job_ok = job_valid_o[accept_engine] && job_ready_i[accept_engine]
+        && job_o[accept_engine].cell_id == link_cell_q && job_o[accept_engine].tag == link_tag_q;
+  end
+
+  a_dispatch_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid |-> dispatch_ok);
+
+  a_accept_dispatched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_valid |-> accept_ok);
+
+  a_accept_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_valid |-> accept_job_ok);
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell_link
+    a_reset_jobs_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cell_reset[c] |-> jobs_empty[c]);
+  end
+
 endmodule
 
 bind mzd_sched mzd_sched_sva #(
@@ -338,5 +416,20 @@ bind mzd_sched mzd_sched_sva #(
     .job_done_i      (job_done_i),
     .commit_valid_o  (commit_valid_o),
     .commit_cell_o   (commit_cell_o),
-    .commit_beats_o  (commit_beats_o)
+    .commit_beats_o  (commit_beats_o),
+    .dispatch_valid  (dispatch_valid),
+    .dispatch_cell   (dispatch_cell),
+    .dispatch_engine (dispatch_engine),
+    .accept_valid    (accept_valid),
+    .accept_engine   (accept_engine),
+    .accept_cell     (accept_cell),
+    .accept_slot     (accept_slot),
+    .cell_reset      (cell_reset),
+    .jobs_empty      (jobs_empty),
+    .jobs_full       (jobs_full),
+    .cur_ready       (cur_ready),
+    .cur_slot        (cur_slot),
+    .cur_meta        (cur_meta),
+    .ref_space       (ref_space),
+    .queue_space     (queue_space)
 );

@@ -18,7 +18,10 @@ SCHED_RTL := rtl/pkg/mzd_pkg.sv \
              rtl/sched/mzd_sched.sv
 SCHED_TB  := dv/unit/sched/tb_mzd_sched.sv \
              dv/formal/fifo/mzd_fifo_sva.sv \
-             dv/formal/sched/mzd_sched_sva.sv
+             dv/formal/sched/mzd_sched_sva.sv \
+             dv/formal/sched_retire/mzd_sched_retire_sva.sv \
+             dv/formal/sched_stream/mzd_sched_stream_sva.sv \
+             dv/formal/sched_slots/mzd_sched_slots_sva.sv
 
 .PHONY: all run run-fairness
 all: run

@@ -1,0 +1,335 @@
+// =============================================================================
+// sched_links_formal.sv : proof harness for the links inside mzd_sched
+// =============================================================================
+
+module sched_links_formal
+  import mzd_pkg::*;
+(
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input mzd_cell_cfg_t  [            1:0]                cell_cfg_i,
+    input logic           [            1:0]                ctl_enable_i,
+    input logic           [            1:0]                ctl_disable_i,
+    input logic           [            1:0]                ctl_flush_i,
+    input logic           [            1:0]                ev_fault_i,
+    input logic           [            1:0][VecCountW-1:0] vec_count_i,
+    input logic           [            1:0]                in_stalled_i,
+    input logic           [            1:0]                rd_req_ready_i,
+    input logic           [            1:0]                rd_done_i,
+    input logic                                            slot_take_valid_i,
+    input logic           [      CellW-1:0]                slot_take_cell_i,
+    input logic                                            ctx_wr_valid_i,
+    input logic           [      CellW-1:0]                ctx_wr_cell_i,
+    input logic           [CtxWordIdxW-1:0]                ctx_wr_word_i,
+    input logic           [   CtxWordW-1:0]                ctx_wr_data_i,
+    input logic                                            ctx_done_valid_i,
+    input logic           [      CellW-1:0]                ctx_done_cell_i,
+    input mzd_tile_meta_t                                  ctx_done_meta_i,
+    input logic           [            1:0]                prep_busy_i,
+    input logic           [            1:0]                job_ready_i,
+    input logic           [            1:0]                ctx_ready_i,
+    input logic           [            1:0]                job_done_i,
+    input logic                                            out_free_valid_i,
+    input logic           [      CellW-1:0]                out_free_cell_i,
+    input logic           [     OutAddrW:0]                out_free_beats_i,
+    input logic           [            1:0]                drain_busy_i
+);
+
+  localparam mzd_cfg_t Cfg = '{num_cells: 2, nr_max: 4, k_max: 4, num_engines: 2};
+  localparam int unsigned NumCells = 2;
+  localparam int unsigned NumEngines = 2;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  mzd_cell_state_e [  NumCells-1:0] cell_state;
+  logic            [  NumCells-1:0] cell_accept;
+  logic            [  NumCells-1:0] cell_enabled;
+  logic            [  NumCells-1:0] cell_init;
+  logic            [  NumCells-1:0] cell_clear;
+  logic                             release_valid;
+  logic            [     CellW-1:0] release_cell;
+  logic            [     InAddrW:0] release_beats;
+  logic            [NumEngines-1:0] rd_req_valid;
+  mzd_rd_req_t     [NumEngines-1:0] rd_req;
+  logic            [  NumCells-1:0] slot_free;
+  logic                             ctx_wr_ready;
+  logic            [NumEngines-1:0] job_valid;
+  mzd_job_t        [NumEngines-1:0] job;
+  logic            [NumEngines-1:0] ctx_valid;
+  mzd_ctx_word_t   [NumEngines-1:0] ctx;
+  logic                             commit_valid;
+  logic            [     CellW-1:0] commit_cell;
+  logic            [    OutAddrW:0] commit_beats;
+  logic            [  NumCells-1:0] out_flush;
+
+  mzd_sched #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cell_cfg_i       (cell_cfg_i),
+      .ctl_enable_i     (ctl_enable_i),
+      .ctl_disable_i    (ctl_disable_i),
+      .ctl_flush_i      (ctl_flush_i),
+      .cell_state_o     (cell_state),
+      .cell_accept_o    (cell_accept),
+      .cell_enabled_o   (cell_enabled),
+      .cell_init_o      (cell_init),
+      .cell_clear_o     (cell_clear),
+      .ev_fault_i       (ev_fault_i),
+      .vec_count_i      (vec_count_i),
+      .in_stalled_i     (in_stalled_i),
+      .release_valid_o  (release_valid),
+      .release_cell_o   (release_cell),
+      .release_beats_o  (release_beats),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_o         (rd_req),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_done_i        (rd_done_i),
+      .slot_free_o      (slot_free),
+      .slot_take_valid_i(slot_take_valid_i),
+      .slot_take_cell_i (slot_take_cell_i),
+      .ctx_wr_valid_i   (ctx_wr_valid_i),
+      .ctx_wr_cell_i    (ctx_wr_cell_i),
+      .ctx_wr_word_i    (ctx_wr_word_i),
+      .ctx_wr_data_i    (ctx_wr_data_i),
+      .ctx_wr_ready_o   (ctx_wr_ready),
+      .ctx_done_valid_i (ctx_done_valid_i),
+      .ctx_done_cell_i  (ctx_done_cell_i),
+      .ctx_done_meta_i  (ctx_done_meta_i),
+      .prep_busy_i      (prep_busy_i),
+      .job_valid_o      (job_valid),
+      .job_o            (job),
+      .job_ready_i      (job_ready_i),
+      .ctx_valid_o      (ctx_valid),
+      .ctx_o            (ctx),
+      .ctx_ready_i      (ctx_ready_i),
+      .job_done_i       (job_done_i),
+      .commit_valid_o   (commit_valid),
+      .commit_cell_o    (commit_cell),
+      .commit_beats_o   (commit_beats),
+      .out_free_valid_i (out_free_valid_i),
+      .out_free_cell_i  (out_free_cell_i),
+      .out_free_beats_i (out_free_beats_i),
+      .drain_busy_i     (drain_busy_i),
+      .out_flush_o      (out_flush)
+  );
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic started_q = 1'b0;
+  logic live;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign live = rst_ni && started_q;
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    if (slot_take_valid_i) begin
+      assume (slot_take_cell_i < CellW'(NumCells));
+    end
+    if (ctx_wr_valid_i) begin
+      assume (ctx_wr_cell_i < CellW'(NumCells));
+    end
+    if (ctx_done_valid_i) begin
+      assume (ctx_done_cell_i < CellW'(NumCells));
+    end
+    if (out_free_valid_i) begin
+      assume (out_free_cell_i < CellW'(NumCells));
+    end
+  end
+
+  // ===========================================================================
+  // Internal links
+  // ===========================================================================
+
+  logic                  dispatch_valid;
+  logic [     CellW-1:0] dispatch_cell;
+  logic                  dispatch_engine;
+  logic                  accept_valid;
+  logic                  accept_engine;
+  logic [     CellW-1:0] accept_cell;
+  logic [  CtxSlotW-1:0] accept_slot;
+  logic [  NumCells-1:0] cell_reset;
+  logic [  NumCells-1:0] jobs_empty;
+  logic [  NumCells-1:0] jobs_full;
+  logic [  NumCells-1:0] cur_ready;
+  logic [NumEngines-1:0] ref_space;
+  logic [NumEngines-1:0] queue_space;
+
+  assign dispatch_valid  = u_dut.dispatch_valid;
+  assign dispatch_cell   = u_dut.dispatch_cell;
+  assign dispatch_engine = u_dut.dispatch_engine;
+  assign accept_valid    = u_dut.accept_valid;
+  assign accept_engine   = u_dut.accept_engine;
+  assign accept_cell     = u_dut.accept_cell;
+  assign accept_slot     = u_dut.accept_slot;
+  assign cell_reset      = u_dut.cell_reset;
+  assign jobs_empty      = u_dut.jobs_empty;
+  assign jobs_full       = u_dut.jobs_full;
+  assign cur_ready       = u_dut.cur_ready;
+  assign ref_space       = u_dut.ref_space;
+  assign queue_space     = u_dut.queue_space;
+
+  // the dispatched job whose stream is not yet queued
+  logic                pending_q;
+  logic                pending_engine_q;
+  logic [   CellW-1:0] pending_cell_q;
+  logic [CtxSlotW-1:0] pending_slot_q;
+  logic [    TagW-1:0] pending_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q        <= 1'b0;
+      pending_engine_q <= 1'b0;
+      pending_cell_q   <= '0;
+      pending_slot_q   <= '0;
+      pending_tag_q    <= '0;
+    end else begin
+      if (accept_valid) begin
+        pending_q <= 1'b0;
+      end
+      if (dispatch_valid) begin
+        pending_q        <= 1'b1;
+        pending_engine_q <= dispatch_engine;
+        pending_cell_q   <= dispatch_cell;
+        pending_slot_q   <= u_dut.cur_slot[dispatch_cell[0]];
+        pending_tag_q    <= u_dut.cur_meta[dispatch_cell[0]].hdr.tag;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always_comb begin
+    // a job is dispatched from the current tile of an ACTIVE cell, into room
+    // in its cell's job FIFO and in its engine's references and stream queue
+    if (live && dispatch_valid) begin
+      a_dispatch_room :
+      assert (dispatch_cell < CellW'(NumCells)
+          && cell_state[dispatch_cell[0]] == CellActive && !cell_reset[dispatch_cell[0]]
+          && cur_ready[dispatch_cell[0]] && !jobs_full[dispatch_cell[0]]
+          && ref_space[dispatch_engine] && queue_space[dispatch_engine] && !pending_q);
+    end
+
+    // each dispatch queues exactly one stream, for its own engine, cell and
+    // slot, with room in the queue, as the job with its tile's tag leaves
+    if (live && accept_valid) begin
+      a_accept_dispatched :
+      assert (pending_q && accept_engine == pending_engine_q
+          && accept_cell == pending_cell_q && accept_slot == pending_slot_q
+          && queue_space[accept_engine]);
+      a_accept_job :
+      assert (job_valid[accept_engine] && job_ready_i[accept_engine]
+          && job[accept_engine].cell_id == pending_cell_q
+          && job[accept_engine].tag == pending_tag_q);
+    end
+  end
+
+  // a cell restarts only with an empty job FIFO
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell_check
+    always_comb begin
+      if (live && cell_reset[c]) begin
+        a_reset_jobs_empty : assert (jobs_empty[c]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariants for induction
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    TurnIdle,
+    TurnStart,
+    JobLoad,
+    JobSize,
+    JobCheck,
+    JobSelect,
+    JobIssue
+  } turn_state_e;
+
+  logic [2:0] turn_state;
+  logic       turn_cell;
+  logic       loaded;
+
+  assign turn_state = u_dut.u_dwrr.turn_state_q;
+  assign turn_cell  = u_dut.u_dwrr.turn_cell_q;
+  logic [NumEngines-1:0][1:0] queue_count;
+
+  assign queue_count[0] = u_dut.u_stream.g_engine[0].u_queue.count_q;
+  assign queue_count[1] = u_dut.u_stream.g_engine[1].u_queue.count_q;
+  assign loaded = turn_state == JobSize || turn_state == JobCheck || turn_state == JobSelect;
+
+  always_comb begin
+    if (live) begin
+      i_turn_state : assert (turn_state <= 3'(JobIssue));
+      i_queue_count : assert (queue_count[0] <= 2'd2 && queue_count[1] <= 2'd2);
+
+      // the loaded job still names the cell's current slot, and its tile once
+      // that tile was ready
+      if (loaded) begin
+        i_loaded_slot : assert (u_dut.u_dwrr.load_slot_q == u_dut.cur_slot[turn_cell]);
+        if (u_dut.u_dwrr.load_ready_q) begin
+          i_loaded_tile :
+          assert (cur_ready[turn_cell]
+              && u_dut.u_dwrr.load_meta_q.hdr.tag == u_dut.cur_meta[turn_cell].hdr.tag);
+        end
+      end
+      if (turn_state == JobSelect) begin
+        i_checked :
+        assert (u_dut.u_dwrr.load_ready_q && !jobs_full[turn_cell]
+            && u_dut.u_dwrr.job_q.cell_id == CellW'(turn_cell)
+            && u_dut.u_dwrr.job_q.tag == u_dut.u_dwrr.load_meta_q.hdr.tag && !pending_q);
+      end
+
+      // the issued job until its handshake
+      if (turn_state == JobIssue) begin
+        i_issue : assert (u_dut.u_dwrr.job_q.cell_id == CellW'(turn_cell));
+      end
+      i_pend_issue :
+      assert (!(u_dut.u_dwrr.job_pend_q || u_dut.u_dwrr.rd_pend_q) || turn_state == JobIssue);
+      i_pending : assert (pending_q == (turn_state == JobIssue && u_dut.u_dwrr.job_pend_q));
+      if (pending_q) begin
+        i_pending_job :
+        assert (pending_engine_q == u_dut.u_dwrr.issue_engine_q
+            && pending_cell_q == CellW'(turn_cell)
+            && pending_slot_q == u_dut.u_dwrr.load_slot_q
+            && pending_tag_q == u_dut.u_dwrr.job_q.tag
+            && queue_count[pending_engine_q] != 2'd2);
+      end
+
+      // a DISABLED cell has no jobs
+      for (int c = 0; c < NumCells; c++) begin
+        assert (u_dut.u_retire.count_q[c] <= 4'd8);
+        if (cell_state[c] == CellDisabled) begin
+          assert (jobs_empty[c]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  always_comb begin
+    if (live) begin
+      c_accept_engine1 : cover (accept_valid && accept_engine && pending_slot_q != '0);
+    end
+  end
+
+endmodule
