@@ -99,15 +99,16 @@ sched    retire part: a dispatch has room in its cell's job FIFO and its
          engine's references and never names a cell that restarts, a cell
          restarts only with an empty job FIFO, engines end reads in order and
          a job only after its read
-sched    stream part: prep writes a slot only with the slot's current tile
-         and never while a stream of the slot is due, a new tile enters a slot
-         only then, a stream is queued only with room and only for a slot
-         whose tile is written
+sched    stream part: a new tile enters a slot only when no stream of the
+         slot is due, prep writes a slot only from then until the slot's next
+         stream is queued, a stream is queued only with room and only for a
+         slot whose tile is written
 sched    slots part: prep takes free slots and finishes reserved ones, a
          dispatch takes the ready current tile of an ACTIVE cell, a stream
          ends only for a job dispatched from its slot, a cell restarts out of
          DISABLED or FLUSHING with no reservation and no stream due
-sched    links: cell numbers from prep and the drain below the cell count
+sched    links: cell numbers from prep and the drain below the cell count,
+         tiles of at most 256 vectors
 ingress  cell states follow section 2.1 of the scheduling document, rings are
          6 to 12 beats, disjoint and fixed, a release frees stored beats of
          an enabled cell only, header and engine reads are idle
@@ -134,12 +135,16 @@ must guarantee is proved there. The table below names the proof of each.
      - ``a_reset_jobs_empty`` (``sched_links/prove``)
    * - retire: engines end reads and jobs in order
      - the engines (the assumption on engines above)
-   * - stream: no write and no new tile in a slot with a stream due
-     - ``a_fill_slot`` and ``a_fill_idle`` (``sched_slots/prove``): prep
-       writes only its reserved slot, and that slot has no dispatched job
-       whose stream has not ended. Every stream due belongs to such a job,
-       because ``a_accept_dispatched`` (``sched_links/prove``) queues exactly
-       one stream for each dispatch, with the dispatched slot.
+   * - stream: no new tile in a slot with a stream due, writes only until
+       the slot's next stream
+     - ``a_fill_slot``, ``a_fill_idle`` and ``a_fill_not_waiting``
+       (``sched_slots/prove``): prep writes only its reserved slot, which
+       holds no tile with jobs left to dispatch and no dispatched job whose
+       stream has not ended, and a tile's jobs are dispatched only once it is
+       finished, when its slot is no longer reserved. Every stream due
+       belongs to a dispatched job, because ``a_accept_dispatched``
+       (``sched_links/prove``) queues exactly one stream for each dispatch,
+       with the dispatched slot.
    * - stream: a stream queued only with room
      - ``a_accept_dispatched`` (``sched_links/prove``)
    * - stream: a stream only for a slot whose tile is written
@@ -231,17 +236,19 @@ induction step of the retire harness had not finished after two minutes.
      - 2 cells, 2 engines
      - k-induction (smtbmc)
      - unbounded
-   * - Context words reach each engine in word order, with the data that the
-       slot of the engine's own stream held for the tile it had when the
-       stream was queued, and a stream ends on the read of its own last word,
-       before that word reaches the engine, and only for a queued stream
+   * - Context words reach each engine in word order, each word carrying the
+       cell, slot, tile and word position of the engine's own stream, every
+       bit of it as written for that tile while the stream is still read, and
+       a stream ends on the read of its own last word, before that word
+       reaches the engine, and only for a queued stream
      - mzd_sched_stream
      - 2 cells, 2 engines
      - k-induction (smtbmc)
      - unbounded
    * - Prep fills tile n of a cell into slot n mod 4, never into a slot with a
-       dispatched job whose stream has not ended, and dispatch sees the oldest
-       finished tile, with its own tag, in slot n mod 4
+       dispatched job whose stream has not ended or a tile with jobs left,
+       and dispatch sees the oldest finished tile, with its own tag, in slot
+       n mod 4
      - mzd_sched_slots
      - 2 cells
      - k-induction (smtbmc)
@@ -249,7 +256,9 @@ induction step of the retire harness had not finished after two minutes.
    * - A dispatch takes the ready current tile of an ACTIVE cell into room in
        its job FIFO, references and stream queue, queues exactly one stream,
        for its own engine, cell and slot, as the job with that tile's tag is
-       accepted, and a cell restarts only with an empty job FIFO
+       accepted, each job starts at the vector after the previous job of its
+       tile and stays inside the tile, the tile's last job is the one that
+       reaches its end, and a cell restarts only with an empty job FIFO
      - mzd_sched (links)
      - 2 cells, 2 engines
      - k-induction (smtbmc)
@@ -288,7 +297,14 @@ proved without a bound by the scheduler part proofs, whose covers reach
 commits, whole context streams and a slot written again after its jobs
 (section 3.2). A context stream of 25 words reaches the engine in about 40
 cycles, because the word buffer of an engine takes a new read only while it
-holds fewer than two words, counting the one on its way from the RAM. The
+holds fewer than two words, counting the one on its way from the RAM.
+
+The stream harness writes the cell, slot, tile and word position of each
+context word into its low 12 bits, and the proof compares them for every word.
+It compares the whole word while the word's stream is still being read. The
+last words of a stream can wait in the engine's word buffer after the slot
+has received a new tile, and for those only the low 12 bits are compared.
+The stream checker compares all 256 bits of every word. The
 progress property (a backlogged eligible cell receives a job within a bound)
 is not proved, because the scheduler proof does not reach the length of one
 DWRR turn of another cell. Unbounded proofs with abc pdr were run on the
@@ -321,9 +337,9 @@ so has each scheduler part proof. An unreached cover fails ``make formal``.
        (step 21)
      - 24
    * - sched_stream
-     - engine 1 takes the last word of a stream of the tracked slot (step 41),
+     - engine 1 takes the last word of a stream of the tracked slot (step 42),
        then engine 0 takes the tracked word of that slot after the slot
-       received a new tile once the first stream had ended (step 45). The
+       received a new tile once the first stream had ended (step 46). The
        task fixes the inputs to one such schedule, because without it the
        solver needed minutes for each step past step 26.
      - 56
@@ -332,7 +348,8 @@ so has each scheduler part proof. An unreached cover fails ``make formal``.
        (step 7), a job of tile 5 dispatched from a slot used before (step 9)
      - 24
    * - sched_links
-     - a stream queued on engine 1 for a slot other than slot 0 (step 13)
+     - a stream queued on engine 1 for a slot other than slot 0, and a
+       second job of one tile accepted (both at step 13)
      - 16
    * - ingress
      - the smallest ring full, a store for one cell next to an overrun of the
@@ -365,7 +382,19 @@ Task                        Result      Time (s)
 ``sched/bmc_e1``            PASS        17
 ``sched/bmc_reenable``      PASS        53
 ``sched/cover_e1``          PASS        30
+``sched_retire/prove``      PASS        47
+``sched_retire/cover``      PASS        10
+``sched_stream/prove``      PASS        10
+``sched_stream/cover``      PASS        40
+``sched_slots/prove``       PASS        2
+``sched_slots/cover``       PASS        1
+``sched_links/prove``       PASS        3
+``sched_links/cover``       PASS        5
 ==========================  ==========  ========
+
+The rows of the scheduler part tasks come from a later run of ``make formal``
+with ``MZD_JOBS=2`` and all 17 tasks, which took 208 s in total while the
+machine carried a load average of about 12.
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
 scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The
@@ -415,7 +444,7 @@ to show that it can fail. The table lists the faults and what found them.
    * - ``mzd_sched_stream`` reads the context RAM with the word counter of
        engine 0 for both engines
      - ``sched_stream/prove`` (induction step fails), and the same harness as
-       a bounded check (``a_word_data`` of engine 1, step 5)
+       a bounded check (``a_word_data_whole`` of engine 1, step 6)
    * - ``mzd_sched_slots`` frees a slot after its last job is dispatched
        without waiting for the job's stream to end
      - ``sched_slots/prove`` (induction step fails), and the same harness as

@@ -44,6 +44,7 @@ module mzd_sched_sva
     input logic                                   dispatch_valid,
     input logic            [   CellW-1:0]         dispatch_cell,
     input logic            [EngineIdxW-1:0]       dispatch_engine,
+    input logic                                   dispatch_last,
     input logic                                   accept_valid,
     input logic            [EngineIdxW-1:0]       accept_engine,
     input logic            [   CellW-1:0]         accept_cell,
@@ -332,6 +333,8 @@ module mzd_sched_sva
   logic [CtxSlotW-1:0]   link_slot_q;
   logic [    TagW-1:0]   link_tag_q;
   logic                  dispatch_ok;
+  logic                  dispatch_last_ok;
+  int                    link_index_q [NumCells];
   logic                  accept_ok;
   logic                  accept_job_ok;
 
@@ -342,6 +345,9 @@ module mzd_sched_sva
       link_cell_q    <= '0;
       link_slot_q    <= '0;
       link_tag_q     <= '0;
+      for (int c = 0; c < NumCells; c++) begin
+        link_index_q[c] <= 0;
+      end
     end else begin
       if (accept_valid) begin
         link_pending_q <= 1'b0;
@@ -352,6 +358,13 @@ module mzd_sched_sva
         link_cell_q    <= dispatch_cell;
         link_slot_q    <= cur_slot[dispatch_cell[CellIdxW-1:0]];
         link_tag_q     <= cur_meta[dispatch_cell[CellIdxW-1:0]].hdr.tag;
+        link_index_q[int'(dispatch_cell)] <= dispatch_last ? 0
+            : int'(job_o[0].first_index) + int'(job_o[0].vectors);
+      end
+      for (int c = 0; c < NumCells; c++) begin
+        if (cell_reset[c]) begin
+          link_index_q[c] <= 0;
+        end
       end
     end
   end
@@ -362,6 +375,13 @@ module mzd_sched_sva
         && !cell_reset[dispatch_cell[CellIdxW-1:0]] && cur_ready[dispatch_cell[CellIdxW-1:0]]
         && !jobs_full[dispatch_cell[CellIdxW-1:0]] && ref_space[dispatch_engine]
         && queue_space[dispatch_engine] && !link_pending_q;
+    // every engine's job port carries the job being dispatched
+    dispatch_last_ok = 1'b0;
+    if (int'(dispatch_cell) < NumCells) begin
+      dispatch_last_ok = int'(job_o[0].first_index) == link_index_q[int'(dispatch_cell)]
+          && dispatch_last == (int'(job_o[0].first_index) + int'(job_o[0].vectors)
+                               == int'(cur_meta[dispatch_cell[CellIdxW-1:0]].hdr.count));
+    end
     accept_ok = link_pending_q && accept_engine == link_engine_q && accept_cell == link_cell_q
         && accept_slot == link_slot_q && queue_space[accept_engine];
     accept_job_ok = job_valid_o[accept_engine] && job_ready_i[accept_engine]
@@ -370,6 +390,9 @@ module mzd_sched_sva
 
   a_dispatch_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid |-> dispatch_ok);
+
+  a_job_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid |-> dispatch_last_ok);
 
   a_accept_dispatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_valid |-> accept_ok);
@@ -420,6 +443,7 @@ bind mzd_sched mzd_sched_sva #(
     .dispatch_valid  (dispatch_valid),
     .dispatch_cell   (dispatch_cell),
     .dispatch_engine (dispatch_engine),
+    .dispatch_last   (dispatch_last),
     .accept_valid    (accept_valid),
     .accept_engine   (accept_engine),
     .accept_cell     (accept_cell),

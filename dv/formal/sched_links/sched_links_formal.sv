@@ -144,6 +144,7 @@ module sched_links_formal
     end
     if (ctx_done_valid_i) begin
       assume (ctx_done_cell_i < CellW'(NumCells));
+      assume (ctx_done_meta_i.hdr.count <= TileVecW'(TileVecMax));
     end
     if (out_free_valid_i) begin
       assume (out_free_cell_i < CellW'(NumCells));
@@ -183,29 +184,55 @@ module sched_links_formal
   assign queue_space     = u_dut.queue_space;
 
   // the dispatched job whose stream is not yet queued
-  logic                pending_q;
-  logic                pending_engine_q;
-  logic [   CellW-1:0] pending_cell_q;
-  logic [CtxSlotW-1:0] pending_slot_q;
-  logic [    TagW-1:0] pending_tag_q;
+  logic                                  pending_q;
+  logic                                  pending_engine_q;
+  logic     [   CellW-1:0]               pending_cell_q;
+  logic     [CtxSlotW-1:0]               pending_slot_q;
+  logic     [    TagW-1:0]               pending_tag_q;
+  logic     [  IndexW-1:0]               pending_index_q;
+  logic     [ JobVecW-1:0]               pending_vectors_q;
+  logic     [TileVecW-1:0]               pending_count_q;
+
+  // per cell, the vector the next job of the current tile starts at
+  logic     [NumCells-1:0][TileVecW-1:0] next_index_q;
+  logic     [TileVecW-1:0]               dispatch_end;
+  mzd_job_t                              dispatch_job;
+  logic     [TileVecW-1:0]               dispatch_count;
+
+  assign dispatch_job   = u_dut.u_dwrr.job_q;
+  assign dispatch_count = u_dut.cur_meta[dispatch_cell[0]].hdr.count;
+  assign dispatch_end   = TileVecW'(dispatch_job.first_index) + TileVecW'(dispatch_job.vectors);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q        <= 1'b0;
-      pending_engine_q <= 1'b0;
-      pending_cell_q   <= '0;
-      pending_slot_q   <= '0;
-      pending_tag_q    <= '0;
+      pending_q         <= 1'b0;
+      pending_engine_q  <= 1'b0;
+      pending_cell_q    <= '0;
+      pending_slot_q    <= '0;
+      pending_tag_q     <= '0;
+      pending_index_q   <= '0;
+      pending_vectors_q <= '0;
+      pending_count_q   <= '0;
+      next_index_q      <= '0;
     end else begin
       if (accept_valid) begin
         pending_q <= 1'b0;
       end
       if (dispatch_valid) begin
-        pending_q        <= 1'b1;
-        pending_engine_q <= dispatch_engine;
-        pending_cell_q   <= dispatch_cell;
-        pending_slot_q   <= u_dut.cur_slot[dispatch_cell[0]];
-        pending_tag_q    <= u_dut.cur_meta[dispatch_cell[0]].hdr.tag;
+        pending_q                      <= 1'b1;
+        pending_engine_q               <= dispatch_engine;
+        pending_cell_q                 <= dispatch_cell;
+        pending_slot_q                 <= u_dut.cur_slot[dispatch_cell[0]];
+        pending_tag_q                  <= u_dut.cur_meta[dispatch_cell[0]].hdr.tag;
+        pending_index_q                <= IndexW'(next_index_q[dispatch_cell[0]]);
+        pending_vectors_q              <= dispatch_job.vectors;
+        pending_count_q                <= dispatch_count;
+        next_index_q[dispatch_cell[0]] <= u_dut.dispatch_last ? '0 : dispatch_end;
+      end
+      for (int c = 0; c < NumCells; c++) begin
+        if (cell_reset[c]) begin
+          next_index_q[c] <= '0;
+        end
       end
     end
   end
@@ -236,6 +263,20 @@ module sched_links_formal
       assert (job_valid[accept_engine] && job_ready_i[accept_engine]
           && job[accept_engine].cell_id == pending_cell_q
           && job[accept_engine].tag == pending_tag_q);
+
+      // the job starts where the last job of its tile ended and stays inside
+      // the tile
+      a_job_index :
+      assert (job[accept_engine].first_index == pending_index_q
+          && job[accept_engine].vectors == pending_vectors_q && pending_vectors_q != '0
+          && TileVecW'(pending_index_q) + TileVecW'(pending_vectors_q) <= pending_count_q);
+    end
+
+    // the tile's last job is the one that reaches its end
+    if (live && dispatch_valid) begin
+      a_job_last :
+      assert (dispatch_job.first_index == IndexW'(next_index_q[dispatch_cell[0]])
+          && u_dut.dispatch_last == (dispatch_end == dispatch_count));
     end
   end
 
@@ -312,8 +353,44 @@ module sched_links_formal
             && queue_count[pending_engine_q] != 2'd2);
       end
 
-      // a DISABLED cell has no jobs
+      // job sizing from the loaded index and tile
+      if (loaded) begin
+        i_loaded_index : assert (u_dut.u_dwrr.load_index_q == next_index_q[turn_cell]);
+        if (u_dut.u_dwrr.load_ready_q) begin
+          i_loaded_count :
+          assert (u_dut.u_dwrr.load_meta_q.hdr.count == u_dut.cur_meta[turn_cell].hdr.count);
+        end
+      end
+      if ((turn_state == JobCheck || turn_state == JobSelect) && u_dut.u_dwrr.load_ready_q) begin
+        i_sized :
+        assert (TileVecW'(u_dut.u_dwrr.size_q)
+            <= u_dut.u_dwrr.load_meta_q.hdr.count - u_dut.u_dwrr.load_index_q);
+      end
+      if (turn_state == JobSelect) begin
+        i_checked_index :
+        assert (u_dut.u_dwrr.job_q.first_index == IndexW'(u_dut.u_dwrr.load_index_q)
+            && u_dut.u_dwrr.job_q.vectors == u_dut.u_dwrr.size_q && u_dut.u_dwrr.size_q != '0
+            && u_dut.u_dwrr.last_q == (u_dut.u_dwrr.load_index_q
+                + TileVecW'(u_dut.u_dwrr.size_q) == u_dut.u_dwrr.load_meta_q.hdr.count));
+      end
+      if (pending_q) begin
+        i_pending_index :
+        assert (pending_index_q == u_dut.u_dwrr.job_q.first_index
+            && pending_vectors_q == u_dut.u_dwrr.job_q.vectors && pending_vectors_q != '0
+            && TileVecW'(pending_index_q) + TileVecW'(pending_vectors_q) <= pending_count_q);
+      end
+
+      // a DISABLED cell has no jobs, and a tile in progress is ready
       for (int c = 0; c < NumCells; c++) begin
+        assert (u_dut.u_dwrr.next_index_q[c] == next_index_q[c]);
+        if (next_index_q[c] != '0) begin
+          assert (cur_ready[c] && next_index_q[c] < u_dut.cur_meta[c].hdr.count);
+        end
+        for (int slot = 0; slot < CtxSlots; slot++) begin
+          if (u_dut.u_slots.state_q[c][slot] == 2'd2) begin
+            assert (u_dut.u_slots.meta_q[c][slot].count <= TileVecW'(TileVecMax));
+          end
+        end
         assert (u_dut.u_retire.count_q[c] <= 4'd8);
         if (cell_state[c] == CellDisabled) begin
           assert (jobs_empty[c]);
@@ -329,6 +406,7 @@ module sched_links_formal
   always_comb begin
     if (live) begin
       c_accept_engine1 : cover (accept_valid && accept_engine && pending_slot_q != '0);
+      c_second_job : cover (accept_valid && job[accept_engine].first_index != '0);
     end
   end
 

@@ -82,25 +82,31 @@ module sched_stream_formal
 
   assign live = rst_ni && started_q;
 
-  logic [7:0] tracked_addr;
+  logic [         7:0] tracked_addr;
+  logic [CtxWordW-1:0] tracked_data;
+
   assign tracked_addr = u_dut.u_ctx_ram.g_macro[0].u_ram.tracked_addr_q;
+  assign tracked_data = u_dut.u_ctx_ram.g_macro[0].u_ram.tracked_data_q;
 
   // ===========================================================================
   // Slot contents
   // ===========================================================================
 
-  // A slot's generation counts the tiles written into it. Streams still due
-  // from a slot keep it from being refilled or written.
+  // A slot's generation counts the tiles written into it. A slot is open for
+  // writes from a refill to its next stream, and a refill needs the slot's
+  // streams to have ended.
   logic                                        write_fire;
   logic [NumCells-1:0]                         write_keep;
   logic [NumCells-1:0][CtxSlots-1:0][GenW-1:0] gen_q;
   logic [NumCells-1:0][CtxSlots-1:0][     2:0] pending_q;
+  logic [NumCells-1:0][CtxSlots-1:0]           open_q;
   logic                                        tracked_written_q;
   logic                                        tracked_ended_q;
   logic                                        tracked_reused_q;
   logic                                        tracked_wr;
   logic                                        tracked_refill;
   logic [NumCells-1:0]                         refill_free;
+  logic [NumCells-1:0]                         write_open;
 
   assign write_fire = ctx_wr_valid_i && ctx_wr_ready;
 
@@ -108,6 +114,7 @@ module sched_stream_formal
     for (int c = 0; c < NumCells; c++) begin
       write_keep[c]  = cell_state_i[c] == CellActive || cell_state_i[c] == CellFaulted;
       refill_free[c] = pending_q[c][fill_slot_i[c]] == '0;
+      write_open[c]  = open_q[c][fill_slot_i[c]];
     end
     tracked_wr = write_fire && write_keep[ctx_wr_cell_i[0]]
         && {ctx_wr_cell_i[0], fill_slot_i[ctx_wr_cell_i[0]], ctx_wr_word_i} == tracked_addr;
@@ -118,6 +125,7 @@ module sched_stream_formal
     if (!rst_ni) begin
       gen_q             <= '0;
       pending_q         <= '0;
+      open_q            <= '0;
       tracked_written_q <= 1'b0;
       tracked_ended_q   <= 1'b0;
       tracked_reused_q  <= 1'b0;
@@ -127,6 +135,11 @@ module sched_stream_formal
           gen_q[c][fill_slot_i[c]] <= gen_q[c][fill_slot_i[c]] + 1'b1;
         end
         for (int s = 0; s < CtxSlots; s++) begin
+          if (push_valid_i && push_cell_i == CellW'(c) && push_slot_i == CtxSlotW'(s)) begin
+            open_q[c][s] <= 1'b0;
+          end else if (refill_i[c] && fill_slot_i[c] == CtxSlotW'(s)) begin
+            open_q[c][s] <= 1'b1;
+          end
           pending_q[c][s] <= pending_q[c][s]
               + 3'(push_valid_i && push_cell_i == CellW'(c) && push_slot_i == CtxSlotW'(s))
               - 3'(stream_end_valid && stream_end_cell == CellW'(c)
@@ -219,15 +232,17 @@ module sched_stream_formal
       assume (rst_ni);
     end
 
-    // prep writes the tile of the slot's current generation, and never into a
-    // slot with streams still due
+    // prep writes the tile of the slot's current generation, only into an open
+    // slot, and never into a slot with streams still due
     if (ctx_wr_valid_i) begin
       assume (ctx_wr_cell_i < CellW'(NumCells));
       assume (ctx_wr_data_i[TagBits-1:0]
               == {ctx_wr_cell_i, fill_slot_i[ctx_wr_cell_i[0]],
                   gen_q[ctx_wr_cell_i[0]][fill_slot_i[ctx_wr_cell_i[0]]], ctx_wr_word_i});
       if (write_keep[ctx_wr_cell_i[0]]) begin
-        assume (refill_free[ctx_wr_cell_i[0]]);
+        assume (refill_free[ctx_wr_cell_i[0]] && write_open[ctx_wr_cell_i[0]]);
+        assume (!(push_valid_i && push_cell_i == ctx_wr_cell_i
+                  && push_slot_i == fill_slot_i[ctx_wr_cell_i[0]]));
       end
     end
     for (int c = 0; c < NumCells; c++) begin
@@ -257,9 +272,10 @@ module sched_stream_formal
     assume (tracked_addr == '0);
     assume (u_dut.u_ctx_ram.g_macro[0].u_ram.free_word == '0);
     assume (ctx_wr_data_i[CtxWordW-1:TagBits] == '0);
-    assume (ctx_wr_valid_i == !tracked_written_q);
+    assume (ctx_wr_valid_i == (open_q[0][0] && !tracked_written_q));
     assume (ctx_wr_cell_i == '0 && ctx_wr_word_i == '0);
-    assume (refill_i == {1'b0, tracked_ended_q && pending_q[0][0] == '0 && !tracked_reused_q});
+    assume (refill_i == {1'b0, (!open_q[0][0] && !tracked_written_q && !tracked_ended_q)
+                               || (tracked_ended_q && pending_q[0][0] == '0 && !tracked_reused_q)});
     assume (push_valid_i == (tracked_written_q && pending_q[0][0] == '0 && !tracked_refill
                              && stream_count_q == '0));
     assume (push_cell_i == '0 && push_slot_i == '0 && push_engine_i == !tracked_ended_q);
@@ -295,6 +311,9 @@ module sched_stream_formal
         a_word_data :
         assert (ctx[e].data[TagBits-1:0]
             == {stream_head[e].cell_id, stream_head[e].slot, stream_head[e].gen, ctx[e].word});
+        if (ended_q[e] == '0) begin
+          a_word_data_whole : assert (ctx[e].data == tracked_data);
+        end
       end
     end
   end
@@ -379,6 +398,9 @@ module sched_stream_formal
             assert (((2'(i) < word_count) ? word_entry[i].word : u_dut.ram_word_q) == word);
             if ({owner.cell_id[0], owner.slot, word} == tracked_addr) begin
               assert (data[TagBits-1:0] == {owner.cell_id, owner.slot, owner.gen, word});
+              if (ended_q[e] == '0 || total >= 6'(CtxStreamWords)) begin
+                assert (data == tracked_data);
+              end
             end
           end
         end
@@ -414,6 +436,13 @@ module sched_stream_formal
   always_comb begin
     if (live) begin
       i_pending : assert (pending_q == streams_due);
+      for (int c = 0; c < NumCells; c++) begin
+        for (int s = 0; s < CtxSlots; s++) begin
+          if (open_q[c][s]) begin
+            assert (pending_q[c][s] == '0);
+          end
+        end
+      end
       if (tracked_written_q) begin
         i_tracked_data :
         assert (u_dut.u_ctx_ram.g_macro[0].u_ram.tracked_data_q[TagBits-1:0]
