@@ -108,7 +108,9 @@ sched    slots part: prep takes free slots and finishes reserved ones, a
          ends only for a job dispatched from its slot, a cell restarts out of
          DISABLED or FLUSHING with no reservation and no stream due
 sched    links: cell numbers from prep and the drain below the cell count,
-         tiles of at most 256 vectors
+         tiles of at most 256 vectors, an engine ends a job only after taking
+         its context stream, and the last word of a stream reaches its engine
+         only after the stream was read in full
 ingress  cell states follow section 2.1 of the scheduling document, rings are
          6 to 12 beats, disjoint and fixed, a release frees stored beats of
          an enabled cell only, header and engine reads are idle
@@ -122,6 +124,9 @@ llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
 
 An assumption of a scheduler part that another part or the dispatch logic
 must guarantee is proved there. The table below names the proof of each.
+The parts assume each other's guarantees, in a circle from the stream part
+through the slots part and the links back to the stream part. That
+composition is argued here and was not checked by a tool.
 
 .. list-table::
    :header-rows: 1
@@ -163,15 +168,12 @@ must guarantee is proved there. The table below names the proof of each.
        enable of a DISABLED cell or on a completed flush, and waits for
        ``prep_busy_i`` to fall
    * - slots: a restart with no stream due
-     - not proved as one property. It follows from ``a_reset_jobs_empty``
-       (``sched_links/prove``), ``a_empty_all_committed`` and
-       ``a_commit_in_order`` (``sched_retire/prove``, a committed job has
-       ended on its engine), the assumption that an engine ends a job only
-       after its context stream, and ``a_done_after_end``
-       (``sched_stream/prove``, the last word reaches the engine only after
-       its stream has ended), with jobs and streams queued per engine in the
-       same order (``a_accept_dispatched``). ``a_reset_clean`` checks it in
-       ``unit:sched``.
+     - ``a_reset_no_stream`` (``sched_links/prove``)
+   * - links: the last word of a stream reaches its engine only after the
+       stream was read in full
+     - ``a_done_after_end`` (``sched_stream/prove``)
+   * - links: an engine ends a job only after taking its context stream
+     - the engines (the assumption on engines above)
 
 3. Properties
 =============
@@ -258,7 +260,8 @@ induction step of the retire harness had not finished after two minutes.
        for its own engine, cell and slot, as the job with that tile's tag is
        accepted, each job starts at the vector after the previous job of its
        tile and stays inside the tile, the tile's last job is the one that
-       reaches its end, and a cell restarts only with an empty job FIFO
+       reaches its end, and a cell restarts only with an empty job FIFO and
+       no context stream of its jobs due
      - mzd_sched (links)
      - 2 cells, 2 engines
      - k-induction (smtbmc)
@@ -297,14 +300,7 @@ proved without a bound by the scheduler part proofs, whose covers reach
 commits, whole context streams and a slot written again after its jobs
 (section 3.2). A context stream of 25 words reaches the engine in about 40
 cycles, because the word buffer of an engine takes a new read only while it
-holds fewer than two words, counting the one on its way from the RAM.
-
-The stream harness writes the cell, slot, tile and word position of each
-context word into its low 12 bits, and the proof compares them for every word.
-It compares the whole word while the word's stream is still being read. The
-last words of a stream can wait in the engine's word buffer after the slot
-has received a new tile, and for those only the low 12 bits are compared.
-The stream checker compares all 256 bits of every word. The
+holds fewer than two words, counting the one on its way from the RAM. The
 progress property (a backlogged eligible cell receives a job within a bound)
 is not proved, because the scheduler proof does not reach the length of one
 DWRR turn of another cell. Unbounded proofs with abc pdr were run on the
@@ -312,6 +308,13 @@ scheduler, ingress and drain harnesses and had not closed after 10 to 20
 minutes each, so they are not part of the target. abc pdr on the retire,
 stream and slots harnesses without their invariants had not closed after one
 to five minutes either.
+
+The stream harness writes the cell, slot, tile and word position of each
+context word into its low 12 bits, and the proof compares them for every word.
+It compares the whole word while the word's stream is still being read. The
+last words of a stream can wait in the engine's word buffer after the slot
+has received a new tile, and for those only the low 12 bits are compared.
+The stream checker compares all 256 bits of every word.
 
 3.2 Covers
 ----------
@@ -382,18 +385,18 @@ Task                        Result      Time (s)
 ``sched/bmc_e1``            PASS        17
 ``sched/bmc_reenable``      PASS        53
 ``sched/cover_e1``          PASS        30
-``sched_retire/prove``      PASS        47
-``sched_retire/cover``      PASS        10
-``sched_stream/prove``      PASS        10
-``sched_stream/cover``      PASS        40
+``sched_retire/prove``      PASS        41
+``sched_retire/cover``      PASS        8
+``sched_stream/prove``      PASS        11
+``sched_stream/cover``      PASS        49
 ``sched_slots/prove``       PASS        2
-``sched_slots/cover``       PASS        1
-``sched_links/prove``       PASS        3
-``sched_links/cover``       PASS        5
+``sched_slots/cover``       PASS        2
+``sched_links/prove``       PASS        26
+``sched_links/cover``       PASS        8
 ==========================  ==========  ========
 
 The rows of the scheduler part tasks come from a later run of ``make formal``
-with ``MZD_JOBS=2`` and all 17 tasks, which took 208 s in total while the
+with ``MZD_JOBS=2`` and all 17 tasks, which took 203 s in total while the
 machine carried a load average of about 12.
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
@@ -499,13 +502,19 @@ that a change of the RTL inside a unit can break.
        ``fill_ptr_q`` and ``cur_ptr_q`` of ``mzd_sched_slots``
      - sched_slots harness
    * - ``dispatch_valid``, ``dispatch_cell``, ``dispatch_engine``,
-       ``accept_valid``, ``accept_engine``, ``accept_cell``, ``accept_slot``,
-       ``cell_reset``, ``jobs_empty``, ``jobs_full``, ``cur_ready``,
-       ``cur_slot``, ``cur_meta``, ``ref_space`` and ``queue_space`` of
-       ``mzd_sched``
+       ``dispatch_last``, ``accept_valid``, ``accept_engine``,
+       ``accept_cell``, ``accept_slot``, ``cell_reset``, ``jobs_empty``,
+       ``jobs_full``, ``cur_ready``, ``cur_slot``, ``cur_meta``, ``ref_space``
+       and ``queue_space`` of ``mzd_sched``, and ``u_slots.streams_q``
      - sched_links harness, sched checker
-   * - ``turn_state_q``, ``turn_cell_q``, ``load_slot_q``, ``load_ready_q``,
-       ``load_meta_q``, ``job_q``, ``job_pend_q``, ``rd_pend_q`` and
-       ``issue_engine_q`` of ``u_dut.u_dwrr``, ``count_q`` of
-       ``u_dut.u_retire`` and of ``u_dut.u_stream.g_engine[e].u_queue``
+   * - ``stream_end_valid`` of ``mzd_sched``; ``turn_state_q``,
+       ``turn_cell_q``, ``load_slot_q``, ``load_ready_q``, ``load_meta_q``,
+       ``load_index_q``, ``size_q``, ``last_q``, ``next_index_q``, ``job_q``,
+       ``job_pend_q``, ``rd_pend_q`` and ``issue_engine_q`` of ``u_dwrr``;
+       ``head_q``, ``tail_q``, ``count_q`` and ``rec_done_q`` of
+       ``u_retire`` and ``storage_q``, ``read_ptr_q``, ``write_ptr_q`` and
+       ``count_q`` of its ``g_engine[e].u_rec_ref``; ``read_pick`` of
+       ``u_stream`` and ``storage_q``, ``read_ptr_q``, ``write_ptr_q`` and
+       ``count_q`` of its ``g_engine[e].u_queue``; ``state_q`` and ``meta_q``
+       of ``u_slots``
      - sched_links harness

@@ -56,7 +56,8 @@ module mzd_sched_sva
     input logic            [NumCells-1:0][CtxSlotW-1:0] cur_slot,
     input mzd_tile_meta_t  [NumCells-1:0]         cur_meta,
     input logic            [NumEngines-1:0]       ref_space,
-    input logic            [NumEngines-1:0]       queue_space
+    input logic            [NumEngines-1:0]       queue_space,
+    input logic            [NumCells-1:0][CtxSlots-1:0][3:0] slot_streams
 );
 
   localparam int unsigned CellIdxW = (NumCells > 1) ? $clog2(NumCells) : 1;
@@ -400,9 +401,29 @@ module mzd_sched_sva
   a_accept_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_valid |-> accept_job_ok);
 
+  // neighbours: an engine ends a job only after taking its context stream
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine_link
+    int taken_open_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        taken_open_q <= 0;
+      end else begin
+        taken_open_q <= taken_open_q + int'(ctx_valid_o[e] && ctx_ready_i[e]
+            && ctx_o[e].word == CtxWordIdxW'(CtxStreamWords - 1)) - int'(job_done_i[e]);
+      end
+    end
+
+    a_engine_job_after_stream :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) job_done_i[e] |-> taken_open_q > 0);
+  end
+
   for (genvar c = 0; c < NumCells; c++) begin : g_cell_link
     a_reset_jobs_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cell_reset[c] |-> jobs_empty[c]);
+
+    a_reset_no_stream :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cell_reset[c] |-> slot_streams[c] == '0);
   end
 
 endmodule
@@ -455,5 +476,6 @@ bind mzd_sched mzd_sched_sva #(
     .cur_slot        (cur_slot),
     .cur_meta        (cur_meta),
     .ref_space       (ref_space),
-    .queue_space     (queue_space)
+    .queue_space     (queue_space),
+    .slot_streams    (u_slots.streams_q)
 );

@@ -152,6 +152,57 @@ module sched_links_formal
   end
 
   // ===========================================================================
+  // Engines and context streams
+  // ===========================================================================
+
+  // Per engine: accepted jobs, streams taken in full and streams read in full
+  // but not yet taken, each until the engine ends the job.
+  localparam logic [CtxWordIdxW-1:0] LastWord = CtxWordIdxW'(CtxStreamWords - 1);
+
+  logic [NumEngines-1:0]      job_fire;
+  logic [NumEngines-1:0]      stream_taken;
+  logic [NumEngines-1:0]      stream_read;
+  logic [NumEngines-1:0][3:0] jobs_open_q;
+  logic [NumEngines-1:0][3:0] taken_open_q;
+  logic [NumEngines-1:0][3:0] read_open_q;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      job_fire[e]     = job_valid[e] && job_ready_i[e];
+      stream_taken[e] = ctx_valid[e] && ctx_ready_i[e] && ctx[e].word == LastWord;
+      stream_read[e]  = u_dut.stream_end_valid && u_dut.u_stream.read_pick == 1'(e);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_open_q  <= '0;
+      taken_open_q <= '0;
+      read_open_q  <= '0;
+    end else begin
+      for (int e = 0; e < NumEngines; e++) begin
+        jobs_open_q[e]  <= jobs_open_q[e] + 4'(job_fire[e]) - 4'(job_done_i[e]);
+        taken_open_q[e] <= taken_open_q[e] + 4'(stream_taken[e]) - 4'(job_done_i[e]);
+        read_open_q[e]  <= read_open_q[e] + 4'(stream_read[e]) - 4'(stream_taken[e]);
+      end
+    end
+  end
+
+  // An engine ends a job only after taking its context stream. The last word
+  // of a stream reaches the engine only after the stream was read in full,
+  // which a_done_after_end proves in sched_stream.
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      if (job_done_i[e]) begin
+        assume (jobs_open_q[e] != '0 && taken_open_q[e] != '0);
+      end
+      if (stream_taken[e]) begin
+        assume (read_open_q[e] != '0);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Internal links
   // ===========================================================================
 
@@ -280,11 +331,12 @@ module sched_links_formal
     end
   end
 
-  // a cell restarts only with an empty job FIFO
+  // a cell restarts only with an empty job FIFO and no context stream due
   for (genvar c = 0; c < NumCells; c++) begin : g_cell_check
     always_comb begin
       if (live && cell_reset[c]) begin
         a_reset_jobs_empty : assert (jobs_empty[c]);
+        a_reset_no_stream : assert (u_dut.u_slots.streams_q[c] == '0);
       end
     end
   end
@@ -394,6 +446,112 @@ module sched_links_formal
         assert (u_dut.u_retire.count_q[c] <= 4'd8);
         if (cell_state[c] == CellDisabled) begin
           assert (jobs_empty[c]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariants for streams due
+  // ===========================================================================
+
+  // The record references of an engine hold its unfinished jobs in order:
+  // streams taken, streams read, streams queued, then the dispatched job. The
+  // slots count exactly the queued streams and the dispatched job.
+  typedef struct packed {
+    logic [CellW-1:0] cell_id;
+    logic [2:0]       index;
+  } job_ref_t;
+
+  typedef struct packed {
+    logic [CellW-1:0]    cell_id;
+    logic [CtxSlotW-1:0] slot;
+  } stream_ref_t;
+
+  job_ref_t    [NumEngines-1:0][         7:0]      rec_store;
+  logic        [NumEngines-1:0][         2:0]      rec_ptr;
+  logic        [NumEngines-1:0][         2:0]      rec_wr_ptr;
+  logic        [NumEngines-1:0]                    queue_ptr_ok;
+  logic        [NumEngines-1:0][         3:0]      rec_count;
+  logic        [NumEngines-1:0][         7:0]      rec_held;
+  stream_ref_t [NumEngines-1:0][         1:0]      queue_entry;
+  logic        [NumEngines-1:0]                    pending_here;
+  logic        [NumEngines-1:0][         3:0]      done_ahead;
+  logic        [  NumCells-1:0][CtxSlots-1:0][3:0] streams_listed;
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_refs
+    always_comb begin
+      rec_ptr[e] = u_dut.u_retire.g_engine[e].u_rec_ref.read_ptr_q;
+      rec_wr_ptr[e] = u_dut.u_retire.g_engine[e].u_rec_ref.write_ptr_q;
+      rec_count[e] = u_dut.u_retire.g_engine[e].u_rec_ref.count_q;
+      for (int p = 0; p < 8; p++) begin
+        rec_store[e][p] = u_dut.u_retire.g_engine[e].u_rec_ref.storage_q[p];
+        rec_held[e][p]  = {1'b0, 3'(3'(p) - rec_ptr[e])} < rec_count[e];
+      end
+      for (int k = 0; k < 2; k++) begin
+        queue_entry[e][k] = u_dut.u_stream.g_engine[e].u_queue.storage_q[
+            1'(u_dut.u_stream.g_engine[e].u_queue.read_ptr_q + 1'(k))];
+      end
+      queue_ptr_ok[e] = u_dut.u_stream.g_engine[e].u_queue.write_ptr_q
+          == 1'(u_dut.u_stream.g_engine[e].u_queue.read_ptr_q + queue_count[e][0]);
+      pending_here[e] = pending_q && pending_engine_q == 1'(e);
+      done_ahead[e] = taken_open_q[e] + read_open_q[e];
+    end
+  end
+
+  always_comb begin
+    streams_listed = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (2'(k) < queue_count[e]) begin
+          streams_listed[queue_entry[e][k].cell_id[0]][queue_entry[e][k].slot] =
+              streams_listed[queue_entry[e][k].cell_id[0]][queue_entry[e][k].slot] + 1'b1;
+        end
+      end
+      if (pending_here[e]) begin
+        streams_listed[pending_cell_q[0]][pending_slot_q] =
+            streams_listed[pending_cell_q[0]][pending_slot_q] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (live) begin
+      i_streams_listed : assert (u_dut.u_slots.streams_q == streams_listed);
+      for (int c = 0; c < NumCells; c++) begin
+        assert (u_dut.u_retire.tail_q[c]
+            == u_dut.u_retire.head_q[c] + u_dut.u_retire.count_q[c][2:0]);
+      end
+      for (int e = 0; e < NumEngines; e++) begin
+        assert (6'(jobs_open_q[e]) + 6'(pending_here[e]) == 6'(rec_count[e]));
+        assert (6'(rec_count[e]) == 6'(taken_open_q[e]) + 6'(read_open_q[e])
+                                    + 6'(queue_count[e]) + 6'(pending_here[e]));
+        assert (rec_count[e] <= 4'd8 && rec_wr_ptr[e] == rec_ptr[e] + rec_count[e][2:0]);
+        assert (queue_ptr_ok[e]);
+        for (int k = 0; k < 2; k++) begin
+          if (2'(k) < queue_count[e]) begin
+            assert (queue_entry[e][k].cell_id
+                == rec_store[e][3'(rec_ptr[e] + done_ahead[e][2:0] + 3'(k))].cell_id);
+          end
+        end
+        if (pending_here[e]) begin
+          assert (pending_cell_q == rec_store[e][3'(rec_ptr[e]+rec_count[e][2:0]-3'd1)].cell_id);
+        end
+        for (int p = 0; p < 8; p++) begin
+          if (rec_held[e][p]) begin
+            assert (rec_store[e][p].cell_id < CellW'(NumCells));
+            assert ({1'b0, 3'(rec_store[e][p].index
+                    - u_dut.u_retire.head_q[rec_store[e][p].cell_id[0]])}
+                < u_dut.u_retire.count_q[rec_store[e][p].cell_id[0]]);
+            assert (!u_dut.u_retire.rec_done_q[rec_store[e][p].cell_id[0]][rec_store[e][p].index]);
+            for (int f = 0; f < NumEngines; f++) begin
+              for (int q = 0; q < 8; q++) begin
+                if (rec_held[f][q] && (f > e || (f == e && q > p))) begin
+                  assert (rec_store[e][p] != rec_store[f][q]);
+                end
+              end
+            end
+          end
         end
       end
     end
