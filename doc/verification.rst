@@ -442,21 +442,24 @@ to show that it can fail. The table lists the faults and what found them.
        stopped with ERROR while it converted the trace)
    * - ``mzd_sched_retire`` releases the head job of a cell before its read
        is done
-     - ``sched_retire/prove`` (induction step fails), and the same harness as
-       a bounded check (``a_release_in_order``, step 3)
+     - ``sched_retire/prove`` (induction step fails), the same harness as a
+       bounded check (``a_release_in_order``, step 3), and ``unit:sched``
+       (``a_release_in_order`` of the retire checker)
    * - ``mzd_sched_stream`` reads the context RAM with the word counter of
        engine 0 for both engines
-     - ``sched_stream/prove`` (induction step fails), and the same harness as
-       a bounded check (``a_word_data_whole`` of engine 1, step 6)
+     - ``sched_stream/prove`` (induction step fails), the same harness as a
+       bounded check (``a_word_data_whole`` of engine 1, step 6), and
+       ``unit:sched`` (``a_word_data`` of the stream checker)
    * - ``mzd_sched_slots`` frees a slot after its last job is dispatched
        without waiting for the job's stream to end
-     - ``sched_slots/prove`` (induction step fails), and the same harness as
-       a bounded check (``a_fill_idle``, step 6)
+     - ``sched_slots/prove`` (induction step fails), the same harness as a
+       bounded check (``a_fill_idle``, step 6), and ``unit:sched`` (the RTL
+       assertion ``a_stream_own_cell`` stops the test first)
    * - ``mzd_sched_dwrr`` names the cell's current slot at the job handshake
        in place of the slot loaded for the job
      - ``sched_links/prove`` (``a_accept_dispatched`` in the induction step),
-       and the same harness as a bounded check (``a_accept_dispatched``,
-       step 8)
+       the same harness as a bounded check (``a_accept_dispatched``, step 8),
+       and ``unit:sched`` (``a_accept_dispatched`` of the sched checker)
 
 The bounded checks of the scheduler part faults ran each harness without its
 invariants in smtbmc with yices, 16 cycles deep (12 for the stream), so that
