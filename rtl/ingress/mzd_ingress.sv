@@ -28,6 +28,7 @@ module mzd_ingress #(
     input  logic                   [        NumCells-1:0]                         cell_enabled_i,
     input  logic                   [        NumCells-1:0]                         cell_init_i,
     input  logic                   [        NumCells-1:0]                         cell_clear_i,
+    output logic                   [        NumCells-1:0]                         init_pending_o,
     // events
     output logic                   [        NumCells-1:0]                         ev_overrun_o,
     output logic                   [        NumCells-1:0]                         ev_drop_o,
@@ -141,6 +142,7 @@ module mzd_ingress #(
   logic [NumCells-1:0][CreditW-1:0] pend_beats;
   logic [NumCells-1:0] pend_init;
   logic [NumCells-1:0] pend_load;
+  logic [NumCells-1:0] init_held;
   logic [NumCells-1:0] sent;
   logic [CreditW-1:0] sent_beats;
   logic sent_init;
@@ -241,6 +243,11 @@ module mzd_ingress #(
   // Credit return
   // ===========================================================================
 
+  // A flush must not complete before the cell's init message is taken. Once
+  // cleared, the message would still be sent, and the sender cannot tell it
+  // from the init message of the next enable.
+  assign init_pending_o = pend_init | init_held;
+
   mzd_ingress_credit #(
       .NumCells    (NumCells),
       .credit_req_t(credit_req_t),
@@ -253,6 +260,7 @@ module mzd_ingress #(
       .pend_init_i (pend_init),
       .cancel_i    (cancel),
       .pend_load_o (pend_load),
+      .init_held_o (init_held),
       .sent_o      (sent),
       .sent_beats_o(sent_beats),
       .sent_init_o (sent_init),
@@ -367,6 +375,9 @@ module mzd_ingress #(
 
   a_store_from_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (store & ~beat_hit) == '0);
+
+  a_init_not_cancelled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cancel & init_pending_o) == '0);
 
   a_release_cell_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,6 +14,7 @@ module mzd_ingress_credit #(
     input  logic        [        NumCells-1:0]                       pend_init_i,
     input  logic        [        NumCells-1:0]                       cancel_i,
     output logic        [        NumCells-1:0]                       pend_load_o,
+    output logic        [        NumCells-1:0]                       init_held_o,
     output logic        [        NumCells-1:0]                       sent_o,
     output logic        [mzd_pkg::CreditW-1:0]                       sent_beats_o,
     output logic                                                     sent_init_o,
@@ -99,10 +100,15 @@ module mzd_ingress_credit #(
     end
   end
 
-  // a message held over a cell's init or clear is still sent, but no longer counts
+  // a freed-beat message held over a cell's init or clear is still sent, but no longer counts
   always_comb begin
     sent_o = '0;
     sent_o[msg_cell_q] = handshake && !msg_stale_q;
+  end
+
+  always_comb begin
+    init_held_o = '0;
+    init_held_o[msg_cell_q] = msg_valid_q && msg_init_q;
   end
 
   assign sent_beats_o = msg_beats_q;

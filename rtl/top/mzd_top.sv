@@ -62,6 +62,8 @@ module mzd_top
   logic [NumCells-1:0] cell_enabled;
   logic [NumCells-1:0] cell_init;
   logic [NumCells-1:0] cell_clear;
+  logic [NumCells-1:0] init_pending;
+  logic [NumCells-1:0] flush_hold;
 
   // events
   logic [NumCells-1:0] ev_overrun;
@@ -200,6 +202,7 @@ module mzd_top
       .cell_enabled_i  (cell_enabled),
       .cell_init_i     (cell_init),
       .cell_clear_i    (cell_clear),
+      .init_pending_o  (init_pending),
       .ev_overrun_o    (ev_overrun),
       .ev_drop_o       (ev_drop),
       .ev_format_o     (ev_format),
@@ -263,6 +266,9 @@ module mzd_top
   // Scheduler
   // ===========================================================================
 
+  // an init message not yet taken holds the flush like prep work of the cell
+  assign flush_hold = prep_busy | init_pending;
+
   mzd_sched #(
       .Cfg(Cfg)
   ) u_sched (
@@ -298,7 +304,7 @@ module mzd_top
       .ctx_done_valid_i (ctx_done_valid),
       .ctx_done_cell_i  (ctx_done_cell),
       .ctx_done_meta_i  (ctx_done_meta),
-      .prep_busy_i      (prep_busy),
+      .prep_busy_i      (flush_hold),
       .job_valid_o      (job_valid),
       .job_o            (job),
       .job_ready_i      (job_ready),
