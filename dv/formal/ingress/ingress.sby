@@ -12,7 +12,7 @@ prove: mode prove
 prove: depth 12
 cover: mode cover
 cover: depth 16
-sender: mode bmc
+sender: mode prove
 sender: depth 12
 
 [engines]

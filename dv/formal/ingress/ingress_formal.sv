@@ -92,6 +92,7 @@ module ingress_formal
   mzd_axis_in_rsp_t                               axis_rsp;
   mzd_credit_req_t                                credit_req;
   mzd_credit_rsp_t                                credit_rsp;
+  logic             [NumCells-1:0]                init_pending;
   logic             [NumCells-1:0]                ev_overrun;
   logic             [NumCells-1:0]                ev_drop;
   logic             [NumCells-1:0]                ev_format;
@@ -125,6 +126,7 @@ module ingress_formal
       .cell_enabled_i  (cell_enabled),
       .cell_init_i     (init_q),
       .cell_clear_i    (clear_q),
+      .init_pending_o  (init_pending),
       .ev_overrun_o    (ev_overrun),
       .ev_drop_o       (ev_drop),
       .ev_format_o     (ev_format),
@@ -233,6 +235,13 @@ module ingress_formal
     assume (32'(ring_base_q[0]) + 32'(ring_size_q[0]) <= 32'(ring_base_q[1])
             || 32'(ring_base_q[1]) + 32'(ring_size_q[1]) <= 32'(ring_base_q[0]));
 
+    // the scheduler holds a flush until the cell's init message is taken
+    for (int c = 0; c < NumCells; c++) begin
+      if (init_pending[c]) begin
+        assume (!flush_done_i[c]);
+      end
+    end
+
     // the scheduler releases stored beats of an enabled cell only
     if (release_valid_i) begin
       assume (release_cell_i < CellW'(NumCells));
@@ -332,14 +341,12 @@ module ingress_formal
       if (live && !counting_q[c]) begin
         a_sender_idle : assert (ring_empty && available_q[c] == '0);
       end
-      // An init message held over a flush is still sent, so the sender can
-      // count a whole ring while the ingress holds no credit for it.
       if (live && counting_q[c]) begin
-        a_sender_match :
-        assert (available_q[c] == credit || (ring_empty && available_q[c] == ring_size_q[c]));
+        a_sender_match : assert (available_q[c] == credit);
       end
       if (live && msg_valid && msg_stale && msg_cell == 1'(c)) begin
         a_stale_ignored : assert (!counting_q[c]);
+        a_stale_freed : assert (!msg_init);
       end
       if (live && cell_enabled[c] && !init_q[c]) begin
         a_write_ptr_in_ring : assert (write_ptr < ring_size_q[c]);

@@ -218,8 +218,7 @@ module mzd_ingress_sva
 
     a_sender_match :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        counting_q[c] |-> available_q[c] == (RingSizeW + 1)'(view[c].credit)
-        || (ring_empty[c] && available_q[c] == (RingSizeW + 1)'(size)));
+        counting_q[c] |-> available_q[c] == (RingSizeW + 1)'(view[c].credit));
 
     a_release_ptr_in_ring :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -228,6 +227,10 @@ module mzd_ingress_sva
     a_stale_ignored :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         msg_valid && msg_stale && msg_cell == MsgCellW'(c) |-> !counting_q[c]);
+
+    a_stale_freed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        msg_valid && msg_stale && msg_cell == MsgCellW'(c) |-> !msg_init);
 
     a_write_ptr_in_ring :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

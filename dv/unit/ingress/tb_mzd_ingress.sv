@@ -31,6 +31,8 @@ module tb_mzd_ingress;
   localparam int FormatCell = 1;
   localparam int TinyCell = 2;
   localparam int OffCell = 3;
+  localparam int ResizedRing = 40;
+  localparam int HoldCycles = 60;
 
   // ===========================================================================
   // DUT
@@ -48,6 +50,7 @@ module tb_mzd_ingress;
   logic [NumCells-1:0] cell_enabled;
   logic [NumCells-1:0] cell_init;
   logic [NumCells-1:0] cell_clear;
+  logic [NumCells-1:0] init_pending;
   logic [NumCells-1:0] ev_overrun;
   logic [NumCells-1:0] ev_drop;
   logic [NumCells-1:0] ev_format;
@@ -88,6 +91,7 @@ module tb_mzd_ingress;
       .cell_enabled_i  (cell_enabled),
       .cell_init_i     (cell_init),
       .cell_clear_i    (cell_clear),
+      .init_pending_o  (init_pending),
       .ev_overrun_o    (ev_overrun),
       .ev_drop_o       (ev_drop),
       .ev_format_o     (ev_format),
@@ -227,6 +231,8 @@ module tb_mzd_ingress;
   int credited[NumCells];
   int init_msgs[NumCells];
   int cooldown[NumCells];
+  int credit_hold;
+  int flush_wait;
 
   // events
   int cnt_overrun[NumCells];
@@ -446,20 +452,22 @@ module tb_mzd_ingress;
     return 1'b0;
   endfunction
 
-  // fault reaction and flush as the scheduler does it
+  // fault reaction and flush as the scheduler does it, waiting for the init message too
   task automatic flush_cell(int c);
     int wait_cycles;
     cell_accept[c] <= 1'b0;
     consume_en[c] = 1'b0;
     sender_halt[c] = 1'b1;
     wait_cycles = 0;
-    while (cell_busy(
+    while ((cell_busy(
         c
-    ) && wait_cycles < 5000) begin
+    ) || init_pending[c]) && wait_cycles < 5000) begin
       step();
       wait_cycles++;
     end
+    flush_wait = wait_cycles;
     if (cell_busy(c)) fail($sformatf("cell %0d work did not finish before the flush", c));
+    if (init_pending[c]) fail($sformatf("cell %0d init message not taken before the flush", c));
     active[c] = 1'b0;
     reset_model(c);
     expect_init[c] = 1'b1;
@@ -845,7 +853,8 @@ module tb_mzd_ingress;
 
   function automatic void drive();
     send_stream();
-    credit_rsp.ready <= chance(70);
+    credit_rsp.ready <= (credit_hold == 0) && chance(70);
+    if (credit_hold > 0) credit_hold--;
     drive_prep();
     drive_engines();
     drive_release();
@@ -982,6 +991,8 @@ module tb_mzd_ingress;
     end
     prep_state = 0;
     rel_rr = 0;
+    credit_hold = 0;
+    flush_wait = 0;
     axis_sent_q = 1'b0;
     for (int c = 0; c < NumCells; c++) begin
       reset_model(c);
@@ -1150,6 +1161,32 @@ module tb_mzd_ingress;
       fail("read port timing cases not reached");
     end
     end_test("ingress_concurrent_reads", "reads under load wrong");
+
+    // init message held on the credit port over a flush and a ring resize
+    begin_test();
+    snapshot_events(snap);
+    credit_hold = CycleLimit;
+    enable_cell(OffCell);
+    repeat (20) step();
+    if (!(credit_req.valid && credit_req.init && int'(credit_req.cell_id) == OffCell)) begin
+      fail("init message not held on the credit port");
+    end
+    credit_hold = HoldCycles;
+    flush_cell(OffCell);
+    if (flush_wait < HoldCycles) begin
+      fail($sformatf("flush completed %0d cycles into a %0d-cycle hold", flush_wait, HoldCycles));
+    end
+    if (init_msgs[OffCell] != 1) fail("held init message not taken during the flush");
+    cell_cfg[OffCell].in_size = RingSizeW'(ResizedRing);
+    enable_cell(OffCell);
+    gen_tiles_left[OffCell] = 12;
+    run_until_drained(100000);
+    check_events(snap, 0, 0, 0);
+    check_quiet_cell(OffCell);
+    if (init_msgs[OffCell] != 2) fail($sformatf("%0d init messages", init_msgs[OffCell]));
+    $display("  flush held %0d cycles by the init message, %0d beats of the resized ring credited",
+             flush_wait, credited[OffCell]);
+    end_test("ingress_init_held_flush", "init message held over a flush mishandled");
 
     // figures
     $display("  cycles %0d, beats sent %0d, stored %0d, tiles %0d", cycle, beats_sent,
