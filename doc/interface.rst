@@ -179,7 +179,18 @@ sender can hold back a whole header packet's worth of credit for a while.
 The sender sends one beat per credit and decrements the cell's count with
 every beat. A beat sent without a credit is an overrun (section 9). The
 sender must stop a cell's traffic before it flushes or disables the cell or
-resets the block, and may resume only after that cell's next init message.
+resets the block. It keeps taking credit messages during the flush, because
+the flush does not complete before the cell's init message has been taken,
+even when the cell was enabled only just before. A sender that holds ready
+low therefore keeps the cell FLUSHING, and software sees the flush complete
+later.
+
+Once the flush has completed (``STATE`` reads DISABLED), no init message of
+the cell is waiting, so the cell's next init message is the one sent by its
+next enable, with the ring size of that enable. The sender then sets the
+cell's count to zero, ignores the cell's messages until that init message
+and may resume after it. Messages of the cell taken between the start of
+the flush and its completion, init messages included, count for nothing.
 Beats that break this rule are dropped or fault that cell alone, and a flush
 recovers the cell.
 
@@ -432,8 +443,10 @@ stream. All unsent records, stored input, parser state and pending input
 credits of the cell are then discarded, the cell becomes DISABLED and its
 downstream credit count is kept. Status bits and counters are kept. Beats
 that arrive during the flush are dropped (section 9), which is why the sender
-must stop first. Software polls ``STATE`` for DISABLED before it changes the
-rings or enables the cell again.
+must stop first. The flush also waits until the cell's init message has been
+taken on the credit port (section 6.2). Software polls ``STATE`` for DISABLED
+before it changes the rings or enables the cell again, and then tells the
+sender that the flush has completed.
 
 11. Collisions
 ==============

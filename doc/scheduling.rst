@@ -75,11 +75,22 @@ Field        Bits   Value
 
 Both ``cell_init_i`` and ``cell_clear_i`` empty the ring and reset the parser.
 ``cell_init_i`` then queues the init message, while ``cell_clear_i`` drops the
-cell's pending total. A message that
-is already on the port when its cell is initialized or cleared is still sent,
-because a valid message must not change, but it no longer adds to the cell's
-count. The sender rule makes it harmless: the sender ignores credits of a cell
-until that cell's init message.
+cell's pending total.
+
+``init_pending_o[c]`` is asserted from the cycle after ``cell_init_i`` until
+the cell's init message is taken on the port. The top adds it to the
+``prep_busy_i`` input of the scheduler, so a flush of the cell completes only
+after its init message has been sent (section 2.7). An init message is
+therefore never pending or on the port when its cell is cleared or
+initialized, which the assertion ``a_init_not_cancelled`` checks. The rule
+that the sender and software rely on is given in "Manzini-MIMO Detector:
+External Interface", section 6.2.
+
+A message of freed beats that is already on the port when its cell is
+initialized or cleared is still sent, because a valid message must not
+change. It is marked stale and no longer adds to the cell's count, and the
+sender ignores it because it counts no credit of the cell from the end of the
+flush to the next init message.
 
 1.4 Parser
 ----------
@@ -370,9 +381,10 @@ round robin over cells.
 ---------
 
 A FLUSHING cell completes its flush in the first cycle in which
-``prep_busy_i[c]`` is low, the cell has no issued and unretired job (which
-covers the engines and the LLR pipelines), ``drain_busy_i[c]`` is low, and no
-prep request for the cell is on the ports. The scheduler then pulses
+``prep_busy_i[c]`` is low (the top drives it from prep and from
+``init_pending_o`` of the ingress, section 1.3), the cell has no issued and
+unretired job (which covers the engines and the LLR pipelines),
+``drain_busy_i[c]`` is low, and no prep request for the cell is on the ports. The scheduler then pulses
 ``cell_clear_o`` and ``out_flush_o``, frees all slots of the cell, clears its
 vector, tile, deficit and output ring accounting, and enters DISABLED.
 Retirement continues during the flush.

@@ -300,4 +300,4 @@ yet built or a weakness that a test or a reading found.
 - Layout closed for mzd_csr only. mzd_ingress and mzd_sched, in the default `make pnr` list, were not laid out, and the larger units cannot be laid out on the build machine. `make gatesim` has never run, because synthesis of the `1_4_4_1` build for its netlist was stopped after 93 minutes when the shared machine ran out of memory. The gate-level check from unknown initial values is therefore not done.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern, and the two macro models in `dv/models` differ only in their sizes. Neither was merged.
-- An init message that waits on the credit port while its cell is flushed is still sent after the flush, marked stale inside the ingress but carrying the init flag and the ring size. A sender counts a whole ring from it, and a beat it sends to the re-enabled cell before the current init message is taken is an overrun that faults the cell. `formal:ingress/sender` (`a_credited_no_overrun`) fails on this case and is listed in `dv/known_failures.txt`.
+- A flush completes only after the cell's init message has been taken on the credit port, so a sender that holds ready low keeps the cell FLUSHING for as long as it does. No time-out ends such a flush.
