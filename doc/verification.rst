@@ -72,7 +72,8 @@ sched    an engine ends reads in request order, and ends a job only after its
 sched    the drain frees only committed output beats, ring sizes and weights
          stay fixed, the vector count clears with ``cell_init_o`` and
          ``cell_clear_o``
-ingress  cell states follow section 2.1 of the scheduling document, rings are
+ingress  cell states follow section 2.1 of the scheduling document, a flush
+         completes only while ``init_pending_o`` of the cell is low, rings are
          6 to 12 beats, disjoint and fixed, a release frees stored beats of
          an enabled cell only, header and engine reads are idle
 llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
@@ -157,11 +158,11 @@ section 3.3.
      - unbounded
    * - A beat that the sender sends against a credit it counts from an init
        message is never an overrun, unless its cell is initialized or cleared
-       when the beat arrives (fails, section 4)
+       when the beat arrives
      - mzd_ingress
      - 2 cells, 1 engine, NR_MAX 4
-     - bmc (smtbmc)
-     - 12
+     - k-induction (smtbmc)
+     - unbounded
    * - Per cell, records leave in commit order, whole, TLAST on the last beat,
        none repeated or skipped, a flush never inside a record, the freed
        beats match the record sent
@@ -258,18 +259,18 @@ Lemma                      Statement
 ``a_sender_idle``          until the sender counts a cell's credits, it holds
                            none and the cell is empty
 ``a_sender_match``         while the sender counts, its count equals the
-                           cell's credit count, or the cell is empty and the
-                           sender holds a whole ring from a stale init message
+                           cell's credit count
 ``a_stale_ignored``        the sender does not count the credits of a cell
                            whose stale message is on the port
+``a_stale_freed``          a stale message returns freed beats and is never
+                           an init message
 =========================  ====================================================
 
-Note that a stale init message is still sent, so the sender can count a whole
-ring for a cell that holds no credit until its current init message arrives.
-Beats sent in that window are overruns, which the properties above allow and
-``ingress/sender`` does not (section 4). Every lemma is also an assertion of the bound checker, which checks it at
-eight cells in ``unit:ingress``. The unit test gives its unused cells a ring
-size of 0, hence the exception in ``a_release_ptr_in_ring``.
+``ingress/sender`` proves the overrun property by k-induction with the same
+lemmas, at the same depth as ``ingress/prove``. Every lemma is also an
+assertion of the bound checker, which checks it at eight cells in
+``unit:ingress``. The unit test gives its unused cells a ring size of 0, hence
+the exception in ``a_release_ptr_in_ring``.
 
 4. Results
 ==========
@@ -281,16 +282,17 @@ every cover is reached. The table gives the results of ``make formal`` with
 ``MZD_JOBS=2``, which took 132 s in total on a machine shared with other
 jobs. The ingress rows are from
 ``make formal FORMAL_TASKS="ingress/prove ingress/cover ingress/sender"``
-with ``MZD_JOBS=2``, which took 27 s.
+with ``MZD_JOBS=2``, which took 59 s while two simulator builds shared the
+machine.
 
 ==========================  ==========  ========
 Task                        Result      Time (s)
 ==========================  ==========  ========
 ``fifo/prove_d3``           PASS        1
 ``fifo/prove_d4``           PASS        2
-``ingress/prove``           PASS        27
-``ingress/cover``           PASS        8
-``ingress/sender``          FAIL known  6
+``ingress/prove``           PASS        59
+``ingress/cover``           PASS        11
+``ingress/sender``          PASS        43
 ``llr/bmc``                 PASS        75
 ``llr/cover``               PASS        17
 ``sched/bmc_e1``            PASS        17
@@ -317,28 +319,32 @@ Software can reach the case by writing ``CTRL.ENABLE`` repeatedly during a
 flush, which the register rules allow. ``unit:sched``
 (``sched_flush_reenable_turn``) drives the same stimulus in simulation.
 
-``ingress/sender`` fails ``a_credited_no_overrun`` at step 8 and is listed in
-``dv/known_failures.txt``. The case it found is listed below.
+``ingress/sender``, then a bounded run of 12 cycles, failed
+``a_credited_no_overrun`` at step 8 before a flush was made to wait for the
+cell's init message (scheduling document, section 1.3). The case it found is
+listed below.
 
 * Stimulus: cell 1 is enabled, and its init message waits on the credit port
   while the sender holds ready low. The cell is flushed, cleared and enabled
   again, which queues a second init message. The sender then takes the
   waiting message and sends a beat to the cell in the next cycle.
 * Expected: a beat sent against the credits of an init message is stored.
-* Seen: the waiting message is still sent. It is marked stale, so the
-  ingress does not add it, but it carries the init flag and the ring size,
-  so the sender counts a whole ring. The current init message is still held
-  behind ready when the beat arrives, the cell has no credit, and the beat is
-  an overrun (``ev_overrun_o``), on which the scheduler faults the cell.
+* Seen before the change: the waiting message was still sent. It was marked
+  stale, so the ingress did not add it, but it carried the init flag and the
+  ring size, so the sender counted a whole ring. The current init message
+  was still held behind ready when the beat arrived, the cell had no credit,
+  and the beat was an overrun (``ev_overrun_o``), on which the scheduler
+  faults the cell.
 
-The scheduling document (section 1.3) states that the sender rule makes a
-held message harmless. That holds for a message that returns freed beats,
-but not for a held init message, which the sender cannot tell from the
-current one. Read from the RTL, the case needs a flush that completes while
-the init message waits on the port. With the delivery of stale init messages
-assumed away, the property held in a bounded run of 16 cycles outside the
-target. The bound checker carries the same assertion, and ``unit:ingress``
-passes with it, so the unit test does not reach the case.
+The flush now completes only after the init message has been taken, so no
+init message is ever marked stale. A sender that holds ready low holds the
+flush instead. ``unit:ingress`` (``ingress_init_held_flush``) drives the same
+stimulus in simulation, with the ring resized between the flush and the
+second enable. Run against the RTL from before the change, with
+``init_pending_o`` read as low, the case fails. The flush completes at once
+with the init message still on the port, and the bound checker stops the run
+(``a_init_msg_size``) when the stale init message of 50 beats meets the
+resized ring of 40.
 
 4.1 Fault checks
 ----------------
@@ -368,6 +374,9 @@ to show that it can fail. The table lists the faults and what found them.
      - ``ingress/prove`` (``a_balance``, step 8). With the lemmas turned into
        covers, a bounded run fails ``a_credit_in_ring`` and
        ``a_sender_in_ring`` at step 10.
+   * - ``init_pending_o`` of the ingress tied low, so a flush can complete
+       while the cell's init message waits on the credit port
+     - ``ingress/prove`` and ``ingress/sender`` (``a_stale_freed``, step 5)
    * - FIFO read pointer without wrap at depth 3
      - ``fifo/prove_d3`` (abc pdr found the failure at frame 8, then sby
        stopped with ERROR while it converted the trace)
