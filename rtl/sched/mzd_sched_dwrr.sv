@@ -113,6 +113,7 @@ module mzd_sched_dwrr
 
   // sized job
   logic           [     JobVecW-1:0]                size_q;
+  logic           [     JobVecW-1:0]                limit_q;
   logic           [RecBeatsMaxW-1:0]                rec_per_vec_q;
   logic                                             partial_q;
   logic                                             present_zero_q;
@@ -215,11 +216,14 @@ module mzd_sched_dwrr
   // ===========================================================================
 
   logic        [  JobRecW-1:0] job_rec;
+  logic        [  JobRecW-1:0] limit_rec;
   logic        [ RdBeatsW-1:0] job_rd;
   logic        [RingSizeW-1:0] out_room;
   logic                        job_first;
   logic                        job_last;
   logic                        eligible;
+  logic                        starved;
+  logic                        ctx_wait;
   logic        [  InAddrW-1:0] rd_offset;
   logic        [RingSizeW-1:0] rd_sum;
   logic        [RingSizeW-1:0] out_sum;
@@ -236,6 +240,15 @@ module mzd_sched_dwrr
     eligible = cell_state_i[turn_cell_q] == CellActive && load_ready_q && !jobs_full_i[turn_cell_q]
                && !present_zero_q && !partial_q && size_q != '0
                && RingSizeW'(job_rec) <= out_room;
+
+    // input is all that keeps a whole job back
+    limit_rec = JobRecW'(limit_q) * JobRecW'(rec_per_vec_q);
+    starved = partial_q && !load_stalled_q && load_ready_q && !jobs_full_i[turn_cell_q]
+              && RingSizeW'(limit_rec) <= out_room;
+
+    // the tile of the turn is still in prep
+    ctx_wait = cell_state_i[turn_cell_q] == CellActive && !load_ready_q && !present_zero_q
+               && load_deficit_q != '0;
 
     rd_offset = job_first ? load_meta_q.vec_offset : load_rd_ptr_q;
     rd_sum = RingSizeW'(rd_offset) + RingSizeW'(job_rd);
@@ -342,7 +355,17 @@ module mzd_sched_dwrr
         TurnStart: turn_state_q <= turn_active ? JobLoad : TurnIdle;
         JobLoad:   turn_state_q <= turn_active ? JobSize : TurnIdle;
         JobSize:   turn_state_q <= turn_active ? JobCheck : TurnIdle;
-        JobCheck:  turn_state_q <= eligible ? JobSelect : TurnIdle;
+        // A turn waits for a context in prep rather than pass it on, because
+        // a turn cut short shifts every later window by a whole job.
+        JobCheck: begin
+          if (eligible) begin
+            turn_state_q <= JobSelect;
+          end else if (ctx_wait) begin
+            turn_state_q <= JobLoad;
+          end else begin
+            turn_state_q <= TurnIdle;
+          end
+        end
         JobSelect: begin
           if (!turn_active) begin
             turn_state_q <= TurnIdle;
@@ -387,6 +410,7 @@ module mzd_sched_dwrr
       load_rd_ptr_q     <= '0;
       load_out_ptr_q    <= '0;
       size_q            <= '0;
+      limit_q           <= '0;
       rec_per_vec_q     <= '0;
       partial_q         <= 1'b0;
       present_zero_q    <= 1'b0;
@@ -412,6 +436,7 @@ module mzd_sched_dwrr
 
       if (turn_state_q == JobSize) begin
         size_q         <= size_next;
+        limit_q        <= size_limit;
         rec_per_vec_q  <= rec_per_vec;
         // a short job only when no release of the cell can still make room
         partial_q      <= present_cap < size_limit && !(load_stalled_q && !load_unreleased_q);
@@ -488,7 +513,7 @@ module mzd_sched_dwrr
           end else if (turn_cell_q == CellIdxW'(c)) begin
             if (turn_state_q == TurnStart) begin
               deficit_q[c] <= DeficitW'(deficit_next);
-            end else if (turn_state_q == JobCheck && !eligible && present_zero_q) begin
+            end else if (turn_state_q == JobCheck && !eligible && (present_zero_q || starved)) begin
               deficit_q[c] <= '0;
             end else if (commit) begin
               deficit_q[c] <= deficit_q[c] - DeficitW'(size_q);
@@ -535,6 +560,10 @@ module mzd_sched_dwrr
   a_job_fits_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit |-> RingSizeW'(rec_q) + out_used_q[turn_cell_q] <= load_cfg_q.out_size);
+
+  a_turn_waits_for_context_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_state_q == JobCheck && !eligible && load_ready_q |=> turn_state_q == TurnIdle);
 
   a_accept_cell :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
