@@ -252,7 +252,12 @@ endfunction
 // DWRR shares at 4:2:1:1
 // ===========================================================================
 
-task automatic test_fairness();
+// With this wait the prep model takes about 112 cycles a tile, close to the
+// 111 of mzd_prep, so 32-vector tiles load prep about as much as at the top.
+localparam int PrepWaitSlow = 85;
+
+task automatic test_fairness(input string name, input int count, input int prior,
+                             input int prep_wait);
   int     weights     [4] = '{4, 2, 1, 1};
   int     sizes       [4] = '{512, 256, 128, 128};
   int     bases       [4] = '{0, 512, 768, 896};
@@ -263,11 +268,13 @@ task automatic test_fairness();
   int     high        [4];
   longint start_cycle;
 
-  test_begin("sched_dwrr_fairness");
+  test_begin(name);
   reset_all();
+  prep_delay = prep_wait;
   for (int c = 0; c < 4; c++) begin
     setup_cell(c, weights[c], 2, bases[c], sizes[c], bases[c], sizes[c]);
-    tile_count[c] = 256;
+    tile_count[c] = count;
+    tile_prior[c] = prior;
     send_on[c] = 1;
   end
   for (int c = 0; c < 4; c++) pulse_enable(c);
@@ -695,9 +702,10 @@ initial begin
   ctx_words_checked = 0;
   cycle = 0;
 
-  // fairness runs on its own target to keep its known miss from hiding the other cases
+  // the fairness cases have their own target in the test list
   if ($test$plusargs("fairness")) begin
-    test_fairness();
+    test_fairness("sched_dwrr_fairness", 256, 1, 16);
+    test_fairness("sched_dwrr_fairness_tile32", 32, 0, PrepWaitSlow);
   end else begin
     test_state();
     test_sizing();
