@@ -281,7 +281,7 @@ Vectors left in the tile        tile count minus the index of the next vector
 Output ring limit               floor(out ring size / record beats), computed without a
                                 divider (record beats of 3 use a multiply by 171 and a
                                 shift by 9, exact below 96)
-Remaining deficit               see section 4
+Remaining deficit               see section 2.4
 Vectors present                 only while ``in_stalled_i[c]`` is asserted and no job of
                                 the cell waits for its release
 =============================== =========================================================
@@ -319,14 +319,27 @@ issued. Turns pass in cell order starting after the last cell served.
 * The cell is served while it is eligible and its deficit is not zero. Each
   job subtracts its vectors. Because the job size is limited to the deficit,
   a backlogged cell receives exactly 32 x weight vectors per turn.
-* The turn ends when the cell is not eligible or its deficit is zero. A cell
-  blocked by its own rings, its context or a partial job keeps its deficit.
-  Because it gets no new grant while it holds a whole quantum, its deficit
-  stays a multiple of 32 when its jobs were, and its later jobs are not split.
-  Only a cell with no unissued input has its deficit cleared. Any state other
-  than ACTIVE also clears it.
+* While the context of the cell's current tile is not ready, the turn waits
+  for prep and loads the job again. This applies only while the cell is
+  ACTIVE, has vectors present and holds a deficit.
+* Otherwise the turn ends when the cell is not eligible or its deficit is
+  zero. A cell blocked by its own rings, its job FIFO or a partial job that
+  waits for a release keeps its deficit. Because it gets no new grant while
+  it holds a whole quantum, its deficit stays a multiple of 32 when its jobs
+  were, and its later jobs are not split.
+* A cell that is short only of input has its deficit cleared. This is the
+  case when fewer vectors are present than the job size, ``in_stalled_i[c]``
+  is low, and the whole job would otherwise be issued (context ready, room in
+  the job FIFO and in the output ring). A cell with no unissued input also
+  has its deficit cleared, and so does any state other than ACTIVE.
 * While no engine has a free job slot the turn waits, so engine occupancy
   never costs a cell its turn.
+
+A turn that ended early would move every later turn by the vectors it left
+unissued, and with 32-vector jobs that shifts a whole job of a weight-1 cell
+across the window edge of section 2.8. The turn therefore waits for a context
+that prep has not finished, and a cell that was short of input starts its
+next turn with a full grant.
 
 2.5 Dispatch
 ------------
@@ -418,25 +431,49 @@ Partitions must therefore be sized in proportion to weight. With four cells
 at weights 4:2:1:1 this gives rings of 512, 256, 128 and 128 beats for both
 input and output, which fill both buffers.
 
-The unit test ``sched_dwrr_fairness`` applies the same limit to dispatched
-vectors. It counts every window of 8,192 consecutive vectors that starts at
-or after the first vector of the job that completes the set of first jobs of
-all four cells, on these rings with 256-vector tiles. The table gives the
-count of each cell in its worst window, from
-``make -f dv/unit/sched/unit.mk run-fairness`` (``unit:sched/run-fairness``).
+The unit tests ``sched_dwrr_fairness`` and ``sched_dwrr_fairness_tile32``
+apply the same limit to dispatched vectors. They count every window of 8,192
+consecutive vectors that starts at or after the first vector of the job that
+completes the set of first jobs of all four cells, on these rings. The first
+test uses 256-vector tiles with a fast prep model. The second uses 32-vector
+tiles of one beat per vector, as ``top:fairness`` does, and a prep model that
+takes about 112 cycles per tile, so prep is almost as busy as the engines.
+Both run under ``make -f dv/unit/sched/unit.mk run-fairness``
+(``unit:sched/run-fairness``), and the table gives the count of each cell in
+its worst window.
 
-====  ======  ==============  ===========  ======
-Cell  Weight  Worst window    Limit        Result
-====  ======  ==============  ===========  ======
-0     4       4,064           4,096 +-81   met
-1     2       2,048           2,048 +-40   met
-2     1       1,024           1,024 +-20   met
-3     1       1,056           1,024 +-20   missed
-====  ======  ==============  ===========  ======
+====  ======  ==============  ==============  ===========  ======
+Cell  Weight  Tiles of 256    Tiles of 32     Limit        Result
+====  ======  ==============  ==============  ===========  ======
+0     4       4,096           4,096           4,096 +-81   met
+1     2       2,048           2,048           2,048 +-40   met
+2     1       1,024           1,024           1,024 +-20   met
+3     1       1,024           1,024           1,024 +-20   met
+====  ======  ==============  ==============  ===========  ======
 
-Cell 3 receives one 32-vector turn too many in its worst window, and the
-weight-4 cell one turn too few. The test fails and is listed in
-``dv/known_failures.txt``.
+Before the rules of section 2.4 on waiting for a context and on a cell short
+of input, both tests missed the limit. With 256-vector tiles the weight-4 cell
+was short of input in its first turn after 32 vectors and kept a deficit of
+96, so its second turn issued 96 vectors instead of 128, and cell 3 reached
+1,056 in the windows that start before that turn. With 32-vector tiles a
+turn that found its next context still in prep ended early, and the
+weight-4 cell, which needs four contexts per turn, lost most.
+
+``make test-top-fairness`` counts records at the output port. The table gives
+the worst window of each cell.
+
+====  ======  ==============  ==============  ===========
+Cell  Weight  Tiles of 256    Tiles of 32     Limit
+====  ======  ==============  ==============  ===========
+0     4       4,096           4,117           4,096 +-81
+1     2       2,048           2,027           2,048 +-40
+2     1       1,024           1,016           1,024 +-20
+3     1       1,024           1,032           1,024 +-20
+====  ======  ==============  ==============  ===========
+
+The counts of the 32-vector run that differ from the share come from windows
+that start within the first 512 records. Every window that starts from
+record 512 on holds exactly the share in both runs.
 
 A cell that stalls its output, breaks the packet format or sends tiles that
 are flagged PIVOT must not lower the throughput of the other cells by more
@@ -446,6 +483,15 @@ faulting cell idle or running a healthy tile of the same shape.
 ``top:fairness`` checks the share limit and the cost of a stalled fifth cell,
 and ``top:isolation_stall``, ``top:isolation_format`` and
 ``top:isolation_pivot`` check the cost of the three faults.
+
+In ``make test-top-fairness`` the other cells reach 0.2427 vectors per cycle
+with the fifth cell idle and 0.2505 with its output stalled, so the cost is
+negative (-3.19 %). Before the rules of section 2.4 changed, both rates were
+0.2505. A probe added to the testbench for one run, and not kept, showed
+that in part of the idle-cell phase cells 1 to 3 are held by their own
+output rings (32 to 48 beats free against 64 for a job) while cell 0 has no
+vectors present, so the engines wait. The dispatcher did not wait for prep in
+that part of the run. Why cell 0 runs out of input there was not traced.
 
 2.9 Start Latency
 -----------------
@@ -461,6 +507,10 @@ K = 16), this gives 2,020 cycles, within the 4,096-cycle target. With all
 weights at 4 the bound becomes 4,708 cycles, so the target holds only at
 the reset weights.
 
+The bound assumes that the context of every turn is ready when the turn
+reaches it. A turn that waits for prep (section 2.4) adds that wait, which is
+the prep time of its tile and of any tiles that prep takes before it.
+
 2.10 Engine Occupancy
 ---------------------
 
@@ -473,6 +523,14 @@ undispatched vectors, and every job shorter than about six vectors leaves a
 bubble. The grant rule of section 2.4 and the short-job rule of section 2.3
 are there so that a backlogged cell whose tiles are a multiple of 32 vectors,
 and whose rings hold more than its jobs in flight, issues only whole jobs.
+
+While a turn waits for prep, no other cell is served and the engines run on
+the jobs they already hold. The wait is hidden when prep works ahead of
+dispatch, as in every case of ``make test-top-throughput_64qam``, which
+counts no idle engine cycle. It is not hidden when a cell's input ring holds
+little more than its current tile, so that the next header arrives only
+after the tile is dispatched, and the jobs are short. The engines can then
+run dry during the wait, where the earlier rule served another cell.
 
 The top-level throughput test counts, per engine and over its measurement
 window, every cycle in which the engine could take a vector and did not.
@@ -505,7 +563,7 @@ tile_context_not_ready          no backlogged cell can be served and one waits
 The unit testbench models the ingress counters, prep, the engines and the
 drain, and checks every job, read request, context word, release and commit
 against its own model of each cell. The table lists the results of
-``make test-unit-sched``, except ``sched_dwrr_fairness``, which runs on its
+``make test-unit-sched``, except the two fairness tests, which run on their
 own under ``make -f dv/unit/sched/unit.mk run-fairness``.
 
 =========================== ===================================================================
@@ -518,17 +576,20 @@ sched_mod_change            64-beat output ring: 32-vector jobs at 64-QAM, 21-ve
                             after the switch to 256-QAM
 sched_deficit_keep          cell of weight 2 blocked by its output ring after one 32-vector
                             job holds deficit 32 for 6,000 cycles while the other cell runs
-                            48 jobs
-sched_order_two_engines     72 jobs of one cell, 47 finished ahead of an older job, releases
+                            47 jobs
+sched_order_two_engines     72 jobs of one cell, 42 finished ahead of an older job, releases
                             and commits in issue order
 sched_flush                 held 300 cycles by each of prep, jobs and drain alone
 sched_fault_quarantine      no job of the faulted cell after the fault, the others keep running
 sched_flush_reenable_turn   flush in the turn start, cleared in the load cycle, enabled again
                             with ``cell_clear_o``: no job issued in the next 200 cycles, and
                             the next tile is dispatched
-sched_start_latency         worst 975 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation         16,512 context words matched the cell and tile of their job
-sched_dwrr_fairness         worst windows 4,064, 2,048, 1,024 and 1,056 vectors (section 2.8),
-                            fails on cell 3, 3.99 cycles per vector
+sched_start_latency         worst 1,010 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation         15,250 context words of 611 jobs matched the cell and tile of
+                            their job
+sched_dwrr_fairness         worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 256-vector
+                            tiles (section 2.8), 3.99 cycles per vector
+sched_dwrr_fairness_tile32  worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 32-vector
+                            tiles and a slow prep model, 4.03 cycles per vector
 =========================== ===================================================================
 
