@@ -39,7 +39,11 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export GDS_ALLOW_EMPTY     = fake.*
-export MACRO_PLACE_HALO    = 2 2
+# The macro placer keeps the halo free on every side, also against the core
+# edge, where the port pins sit. The placement blockage stays at 2 um, so the
+# hold buffers of the port and macro pins have room beside the macros.
+export MACRO_PLACE_HALO    = 6 6
+export MACRO_BLOCKAGE_HALO = 2
 
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
