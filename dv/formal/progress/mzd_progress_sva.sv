@@ -8,7 +8,9 @@ module mzd_progress_sva
     parameter  mzd_pkg::mzd_cfg_t Cfg        = mzd_pkg::MzdCfgDefault,
     localparam int unsigned       NumCells   = Cfg.num_cells,
     localparam int unsigned       NumEngines = Cfg.num_engines,
-    localparam int unsigned       RecBeatsW  = OutAddrW + 1
+    localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells),
+    localparam int unsigned       RecBeatsW  = OutAddrW + 1,
+    localparam int unsigned       DeficitW   = 8
 ) (
     input logic                                            clk_i,
     input logic                                            rst_ni,
@@ -29,11 +31,25 @@ module mzd_progress_sva
     input logic            [ RecBeatsW-1:0]                dispatch_rec_i,
     input logic                                            out_free_valid_i,
     input logic            [     CellW-1:0]                out_free_cell_i,
-    input logic            [ RecBeatsW-1:0]                out_free_beats_i
+    input logic            [ RecBeatsW-1:0]                out_free_beats_i,
+    // DWRR turn
+    input logic            [           2:0]                turn_state_i,
+    input logic            [  CellIdxW-1:0]                turn_cell_i,
+    input logic            [  NumCells-1:0][ DeficitW-1:0] deficit_i,
+    input logic            [  NumCells-1:0][VecCountW-1:0] sched_count_i,
+    input logic            [  NumCells-1:0][VecCountW-1:0] sched_dispatched_i,
+    input logic                                            load_ready_i,
+    input logic            [ VecCountW-1:0]                load_present_i,
+    input logic            [  DeficitW-1:0]                load_deficit_i
 );
 
   localparam int unsigned WaitW = 16;
   localparam int unsigned RoomMax = QuantumVectors * RecBeatsMax;
+
+  // encodings of turn_state_e in mzd_sched_dwrr
+  localparam logic [2:0] JobLoad = 3'd2;
+  localparam logic [2:0] JobSize = 3'd3;
+  localparam logic [2:0] JobCheck = 3'd4;
 
   // ===========================================================================
   // Cell accounting from the ports
@@ -69,6 +85,8 @@ module mzd_progress_sva
   // Eligible cells and wait counters
   // ===========================================================================
 
+  logic                           engine_held;
+  logic                           prep_held;
   logic                           held;
   logic [NumCells-1:0]            waiting;
   logic [NumCells-1:0]            served;
@@ -77,8 +95,22 @@ module mzd_progress_sva
 
   always_comb begin
     // no free job slot, or a handshake pending
-    held = (job_ready_i & engine_space_i) == '0 || (job_valid_i & ~job_ready_i) != '0
+    engine_held = (job_ready_i & engine_space_i) == '0 || (job_valid_i & ~job_ready_i) != '0
         || (rd_req_valid_i & ~rd_req_ready_i) != '0;
+
+    // a pass of the turn from a load that finds no context to the check that
+    // loads again, while the cell is ACTIVE with vectors present and a deficit
+    prep_held = 1'b0;
+    if (cell_state_i[turn_cell_i] == CellActive) begin
+      if (turn_state_i == JobLoad) begin
+        prep_held = !cur_ready_i[turn_cell_i] && deficit_i[turn_cell_i] != '0
+            && sched_count_i[turn_cell_i] != sched_dispatched_i[turn_cell_i];
+      end else if (turn_state_i == JobSize || turn_state_i == JobCheck) begin
+        prep_held = !load_ready_i && load_present_i != '0 && load_deficit_i != '0;
+      end
+    end
+
+    held = engine_held || prep_held;
 
     for (int c = 0; c < NumCells; c++) begin
       logic [RingSizeW-1:0] out_size;
@@ -136,24 +168,32 @@ endmodule
 bind mzd_sched mzd_progress_sva #(
     .Cfg(Cfg)
 ) u_progress_sva (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cell_cfg_i      (cell_cfg_i),
-    .cell_state_i    (state_q),
-    .cell_reset_i    (cell_reset),
-    .vec_count_i     (vec_count_i),
-    .cur_ready_i     (cur_ready),
-    .jobs_full_i     (jobs_full),
-    .engine_space_i  (ref_space & queue_space),
-    .job_valid_i     (job_valid_o),
-    .job_i           (job_o),
-    .job_ready_i     (job_ready_i),
-    .rd_req_valid_i  (rd_req_valid_o),
-    .rd_req_ready_i  (rd_req_ready_i),
-    .dispatch_valid_i(dispatch_valid),
-    .dispatch_cell_i (dispatch_cell),
-    .dispatch_rec_i  (dispatch_rec),
-    .out_free_valid_i(out_free_valid_i),
-    .out_free_cell_i (out_free_cell_i),
-    .out_free_beats_i(out_free_beats_i)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cell_cfg_i        (cell_cfg_i),
+    .cell_state_i      (state_q),
+    .cell_reset_i      (cell_reset),
+    .vec_count_i       (vec_count_i),
+    .cur_ready_i       (cur_ready),
+    .jobs_full_i       (jobs_full),
+    .engine_space_i    (ref_space & queue_space),
+    .job_valid_i       (job_valid_o),
+    .job_i             (job_o),
+    .job_ready_i       (job_ready_i),
+    .rd_req_valid_i    (rd_req_valid_o),
+    .rd_req_ready_i    (rd_req_ready_i),
+    .dispatch_valid_i  (dispatch_valid),
+    .dispatch_cell_i   (dispatch_cell),
+    .dispatch_rec_i    (dispatch_rec),
+    .out_free_valid_i  (out_free_valid_i),
+    .out_free_cell_i   (out_free_cell_i),
+    .out_free_beats_i  (out_free_beats_i),
+    .turn_state_i      (u_dwrr.turn_state_q),
+    .turn_cell_i       (u_dwrr.turn_cell_q),
+    .deficit_i         (u_dwrr.deficit_q),
+    .sched_count_i     (u_dwrr.vec_count_q),
+    .sched_dispatched_i(u_dwrr.dispatched_q),
+    .load_ready_i      (u_dwrr.load_ready_q),
+    .load_present_i    (u_dwrr.load_present_q),
+    .load_deficit_i    (u_dwrr.load_deficit_q)
 );

@@ -159,8 +159,13 @@ module progress_formal
   // Eligible cells and wait counters
   // ===========================================================================
 
+  logic [         2:0]            state;
+  logic [CellIdxW-1:0]            turn_cell;
+  logic                           prep_pass;
   logic [NumCells-1:0]            waiting;
   logic [NumCells-1:0]            served;
+  logic                           engine_held;
+  logic                           prep_held;
   logic                           held;
   logic [NumCells-1:0][WaitW-1:0] room_needed;
   logic [NumCells-1:0][WaitW-1:0] turn_cost;
@@ -185,10 +190,32 @@ module progress_formal
     end
   end
 
+  assign state = u_dut.turn_state_q;
+  assign turn_cell = u_dut.turn_cell_q;
+
+  // the loaded job waits for its context
+  assign prep_pass = !u_dut.load_ready_q && u_dut.load_present_q != '0
+                  && u_dut.load_deficit_q != '0;
+
   always_comb begin
     // the engine side holds the issue: no job slot, or a handshake pending
-    held = (job_ready_i & engine_space_i) == '0 || (job_valid & ~job_ready_i) != '0
+    engine_held = (job_ready_i & engine_space_i) == '0 || (job_valid & ~job_ready_i) != '0
         || (rd_req_valid & ~rd_req_ready_i) != '0;
+
+    // The turn waits for prep from the load that finds the turn cell's context
+    // not ready, while the cell is ACTIVE with vectors present and a deficit,
+    // to the check that loads the job again. Every cycle of that pass is held.
+    prep_held = 1'b0;
+    if (cell_state_i[turn_cell] == CellActive) begin
+      if (state == JobLoad) begin
+        prep_held = !cur_ready_i[turn_cell] && u_dut.deficit_q[turn_cell] != '0
+            && u_dut.vec_count_q[turn_cell] != u_dut.dispatched_q[turn_cell];
+      end else if (state == JobSize || state == JobCheck) begin
+        prep_held = prep_pass;
+      end
+    end
+
+    held = engine_held || prep_held;
 
     for (int c = 0; c < NumCells; c++) begin
       room_needed[c] = (out_size_q[c] < RingSizeW'(QuantumVectors * RecBeatsMax))
@@ -208,22 +235,41 @@ module progress_formal
 
   logic [NumCells-1:0][   WaitW-1:0] wait_q;
   logic [NumCells-1:0][NumCells-1:0] passed_q;
+  logic [NumCells-1:0][NumCells-1:0] prep_looped_q;
+  logic [NumCells-1:0][NumCells-1:0] prep_served_q;
+  logic [NumCells-1:0]               prep_loop;
 
-  // passed_q marks the cells served while the cell waits
+  // a check that sends the turn back to its load for want of a context
+  always_comb begin
+    prep_loop = '0;
+    if (state == JobCheck && prep_held) begin
+      prep_loop[turn_cell] = 1'b1;
+    end
+  end
+
+  // passed_q marks the cells served while the cell waits, prep_looped_q the
+  // cells whose turn waited for prep meanwhile and prep_served_q those of them
+  // served after that wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q   <= '0;
-      passed_q <= '0;
+      wait_q        <= '0;
+      passed_q      <= '0;
+      prep_looped_q <= '0;
+      prep_served_q <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         if (!waiting[c] || served[c]) begin
-          wait_q[c]   <= '0;
-          passed_q[c] <= '0;
+          wait_q[c]        <= '0;
+          passed_q[c]      <= '0;
+          prep_looped_q[c] <= '0;
+          prep_served_q[c] <= '0;
         end else begin
           if (!held) begin
             wait_q[c] <= wait_q[c] + 1'b1;
           end
-          passed_q[c] <= passed_q[c] | served;
+          passed_q[c]      <= passed_q[c] | served;
+          prep_looped_q[c] <= prep_looped_q[c] | prep_loop;
+          prep_served_q[c] <= prep_served_q[c] | (prep_looped_q[c] & served);
         end
       end
     end
@@ -274,11 +320,6 @@ module progress_formal
   logic [NumCells-1:0][WaitW-1:0] remain;
   logic [NumCells-1:0]            load_good;
   logic [NumCells-1:0]            size_good;
-  logic [         2:0]            state;
-  logic [CellIdxW-1:0]            turn_cell;
-
-  assign state     = u_dut.turn_state_q;
-  assign turn_cell = u_dut.turn_cell_q;
 
   // turns of the cells after from and before to, in round-robin order
   function automatic logic [WaitW-1:0] turns_between(input int from, input int to,
@@ -327,17 +368,18 @@ module progress_formal
         unique case (state)
           TurnStart: remain[c] = 5;
           JobLoad:   remain[c] = load_good[c] ? 4 : others[c] + 9;
-          JobSize:   remain[c] = size_good[c] ? 3 : others[c] + 8;
-          JobCheck:  remain[c] = u_dut.eligible ? 2 : others[c] + 7;
+          JobSize:   remain[c] = size_good[c] ? 3 : others[c] + 8 + (prep_held ? 1 : 0);
+          JobCheck:  remain[c] = u_dut.eligible ? 2 : others[c] + 7 + (prep_held ? 2 : 0);
           JobSelect: remain[c] = 1;
           default:   remain[c] = u_dut.job_pend_q ? 0 : others[c] + 10;
         endcase
       end else begin
+        // a pass that waits for prep keeps the count of its load
         unique case (state)
           TurnStart: remain[c] = turn_cost[turn_cell] + after_turn;
           JobLoad:   remain[c] = 5 * deficit + 4 + after_turn;
-          JobSize:   remain[c] = 5 * deficit + 3 + after_turn;
-          JobCheck:  remain[c] = 5 * deficit + 2 + after_turn;
+          JobSize:   remain[c] = 5 * deficit + (prep_held ? 4 : 3) + after_turn;
+          JobCheck:  remain[c] = 5 * deficit + (prep_held ? 4 : 2) + after_turn;
           JobSelect: remain[c] = 5 * deficit + 1 + after_turn;
           default:   remain[c] = 5 * deficit + 5 + after_turn;
         endcase
@@ -408,6 +450,9 @@ module progress_formal
     if (live) begin
       c_long_wait_served :
       cover (served[0] && wait_q[0] >= WaitW'(40)
+                                  && passed_q[0] == {{(NumCells - 1) {1'b1}}, 1'b0});
+      c_prep_wait_served :
+      cover (served[0] && wait_q[0] >= WaitW'(20) && prep_served_q[0] != '0
                                   && passed_q[0] == {{(NumCells - 1) {1'b1}}, 1'b0});
     end
   end
