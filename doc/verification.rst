@@ -311,8 +311,8 @@ induction step of the retire harness had not finished after two minutes.
      - 2 cells
      - bmc (smtbmc)
      - 10
-   * - A cell that stays eligible receives a job within B cycles that the
-       engine does not hold (section 3.3)
+   * - A cell that stays eligible receives a job within B cycles that
+       neither the engine nor a wait for prep holds (section 3.3)
      - mzd_sched_dwrr
      - 2 and 3 cells, 1 and 2 engines, weights 1 to 4
      - k-induction (smtbmc bitwuzla)
@@ -399,7 +399,10 @@ so has each scheduler part proof. An unreached cover fails ``make formal``.
      - 12
    * - progress
      - cell 0 of three waits 40 counted cycles while both other cells receive
-       jobs, then its job is accepted (step 42, one engine)
+       jobs, then its job is accepted (step 42, one engine). Cell 0 waits 20
+       counted cycles while the turn of another cell waits one pass for its
+       context and then issues a job, and both other cells receive jobs
+       before cell 0 (step 27).
      - 50
 
 3.3 Progress
@@ -417,11 +420,16 @@ eligible in a cycle when all of the following hold:
 * the free part of its output ring holds a whole job, taken as the smaller
   of the ring size and 96 beats.
 
-A cycle is held by the engine when no engine has ``job_ready_i`` and a free
-job slot together, or when a job or read handshake is pending. Each cell has a
-wait counter that counts the cycles not held while the cell stays eligible,
-and that clears when a job of the cell is accepted or the cell is no longer
-eligible. The property is that the counter of cell c never exceeds
+A cycle is held when the engine or prep holds the issue. The engine holds it
+when no engine has ``job_ready_i`` and a free job slot together, or when a job
+or read handshake is pending. Prep holds it during each pass of a turn that
+waits for a context (scheduling document, section 2.4). Such a pass runs from
+the load that finds the context of the turn's cell not ready, while the cell
+is ACTIVE, has vectors present and holds a deficit, to the check that loads
+the job again. Each cell has a wait counter that counts the cycles not held
+while the cell stays eligible, and that clears when a job of the cell is
+accepted or the cell is no longer eligible. The property is that the counter
+of cell c never exceeds
 
   B = 160 x (sum over the other cells j of (w_j + 1)) + 10
 
@@ -429,13 +437,32 @@ While a cell waits, the round robin gives every other cell at most one turn.
 A turn issues at most 32 w + 31 vectors, every job takes at least one vector
 and five cycles (load, size, check, engine choice and handshake), and the
 turn start, the closing load, size and check, and the idle cycle add five,
-so a turn lasts at most 160 w + 160 counted cycles. The waiting cell can also
-lose the turn it is in, which costs up to four cycles, and then needs six
-cycles from the idle state to its own handshake.
+so a turn lasts at most 160 w + 160 counted cycles. A pass that waits for
+prep is held as a whole, and a turn that ends early, for example because its
+cell is short only of input and has its deficit cleared, is only shorter.
+The waiting cell can also lose the turn it is in, which costs up to four
+cycles, and then needs six cycles from the idle state to its own handshake.
+
+Prep waits are held rather than counted, because their length is set by
+prep and not by the dispatcher. With ``cur_ready_i`` free, a turn can wait
+for a context that never becomes ready, and no other cell is served
+meanwhile, so counted waits make the property false. A cover run once
+outside ``make formal``, with prep waits counted, reached cell 0 of two at 40
+counted cycles with no job accepted while the turn of cell 1 waited for its
+context (step 43). The turn keeps waiting for as long as the context stays
+not ready and the cell ACTIVE.
 
 If the engine side never holds the issue for more than N - 1 cycles in a row,
-the wait is therefore at most N x (B + 1) cycles. The table lists B for
-equal weights.
+the wait outside prep waits is at most N x (B + 1) cycles. Every prep wait
+of the turns in between adds its own length. A prep wait lasts until prep
+finishes the tile, which takes the prep time of that tile and of the tiles
+that prep takes before it (scheduling document, section 2.9). At Nr = 16,
+prep finishes a tile every 111 cycles with tiles back to back, each 198 to
+220 cycles after it requests the tile's header ("Manzini-MIMO Detector:
+Datapath", section 3.1). A wait ends with a load that finds the context ready, after which the
+turn issues a job or ends, so a turn of cell j holds at most 32 w_j + 32 prep
+waits. That count is read from the RTL and is not proved. The table lists B
+for equal weights.
 
 =========  ================  ================
 Cells      All weights 1     All weights 4
@@ -449,7 +476,7 @@ The figures for two and three cells are proved. The row for eight cells is
 the bound that the checker applies in ``unit:sched``, where the property is
 checked in simulation only. The bound is for one-vector jobs, which tiles of
 one vector or output rings of three beats produce. It has not been shown to
-be reached, because the cover stops at 40 counted cycles.
+be reached, because the covers stop at 40 counted cycles.
 
 The proof is a k-induction of length 10. It proves, along with the property,
 the invariants listed below, which the harness asserts.
@@ -457,7 +484,9 @@ the invariants listed below, which the harness asserts.
 * For each eligible cell, the wait counter plus a remaining count is at most
   B. The remaining count bounds the counted cycles left before the cell's
   handshake and is computed from the turn state, the turn cell, the deficits,
-  the arbiter's next pick and whether the loaded job can be issued.
+  the arbiter's next pick, whether the loaded job can be issued and whether
+  the pass waits for prep. A pass that waits for prep keeps the count of its
+  load, because its cycles are held.
 * The harness's counts of dispatched vectors and reserved output beats equal
   those of ``mzd_sched_dwrr``.
 * Every deficit is at most 32 w + 31. During a job the loaded deficit equals
@@ -467,8 +496,9 @@ the invariants listed below, which the harness asserts.
 
 Weights are fixed for a run, so a weight change during a wait is not covered.
 More than two engines, cells with fewer than 32 vectors present (short jobs
-of a stalled cell) and the rest of ``mzd_sched`` (slots, retirement, context
-streams) are outside the proof.
+of a stalled cell), the length of a prep wait and the rest of
+``mzd_sched`` (prep, slots, retirement, context streams) are outside the
+proof.
 
 3.4 Ingress Lemmas
 ------------------
@@ -552,11 +582,11 @@ Task                        Result      Time (s)
 ``sched/bmc_e1``            PASS        17
 ``sched/bmc_reenable``      PASS        53
 ``sched/cover_e1``          PASS        30
-``progress/prove_c2``       PASS        8
-``progress/prove_c3``       PASS        45
-``progress/prove_c2_e2``    PASS        9
-``progress/prove_c3_e2``    PASS        26
-``progress/cover_c3``       PASS        29
+``progress/prove_c2``       PASS        4
+``progress/prove_c3``       PASS        16
+``progress/prove_c2_e2``    PASS        5
+``progress/prove_c3_e2``    PASS        14
+``progress/cover_c3``       PASS        30
 ``sched_retire/prove``      PASS        41
 ``sched_retire/cover``      PASS        8
 ``sched_stream/prove``      PASS        11
@@ -569,7 +599,7 @@ Task                        Result      Time (s)
 
 The progress rows were measured in a run of those five tasks alone, with
 ``make formal FORMAL_TASKS="..." MZD_JOBS=2`` naming the five, which took
-72 s at a load average of about 11 on 8 cores. The ``_e2`` tasks have two
+46 s at a load average of about 10 on 8 cores. The ``_e2`` tasks have two
 engines and the others one.
 
 The rows of the scheduler part tasks come from a later run of ``make formal``
@@ -656,10 +686,13 @@ to show that it can fail. The table lists the faults and what found them.
    * - FIFO read pointer without wrap at depth 3
      - ``fifo/prove_d3`` (abc pdr found the failure at frame 8, then sby
        stopped with ERROR while it converted the trace)
-   * - ``mzd_sched_dwrr`` keeps the turn of a cell that fails its check and
-       loads its job again instead of going idle
+   * - ``mzd_sched_dwrr`` waits for prep even when the context of the turn's
+       cell is ready (``load_ready_q`` left out of ``ctx_wait``), so a cell
+       that fails its check for another reason keeps its turn
      - each ``progress/prove_*`` task (``a_remain``, step 7) and
-       ``unit:sched`` (``a_progress`` of cell 3 in ``sched_job_size``)
+       ``unit:sched`` (the RTL assertion ``a_turn_waits_for_context_only``
+       stops ``sched_job_size``, and with that assertion removed from the
+       copy, ``a_progress`` of cell 1 stops ``sched_mod_change``)
    * - ``mzd_sched_retire`` releases the head job of a cell before its read
        is done
      - ``sched_retire/prove`` (induction step fails), the same harness as a
@@ -731,7 +764,10 @@ that a change of the RTL inside a unit can break.
      - progress harness
    * - ``state_q``, ``cell_reset``, ``cur_ready``, ``jobs_full``,
        ``ref_space``, ``queue_space``, ``dispatch_valid``, ``dispatch_cell``
-       and ``dispatch_rec`` of ``mzd_sched``
+       and ``dispatch_rec`` of ``mzd_sched``, and ``turn_state_q`` (and the
+       order of ``turn_state_e``), ``turn_cell_q``, ``deficit_q``,
+       ``vec_count_q``, ``dispatched_q``, ``load_ready_q``,
+       ``load_present_q`` and ``load_deficit_q`` of ``u_dwrr``
      - progress checker
    * - ``head_q``, ``tail_q``, ``count_q``, ``unreleased_q``, ``read_done_q``,
        ``rec_done_q``, ``released_q``, ``release_beats_q`` and ``rec_beats_q``
