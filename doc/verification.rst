@@ -317,6 +317,12 @@ induction step of the retire harness had not finished after two minutes.
      - 2 and 3 cells, 1 and 2 engines, weights 1 to 4
      - k-induction (smtbmc bitwuzla)
      - unbounded (induction length 10)
+   * - A turn waits for prep at most once before each job it dispatches and
+       once before it ends (section 3.3)
+     - mzd_sched_dwrr
+     - 2 and 3 cells, 1 and 2 engines, weights 1 to 4
+     - k-induction (smtbmc bitwuzla)
+     - unbounded (induction length 10)
 
 The depths were chosen as the deepest that finish in about two minutes each.
 At 17 cycles the whole-unit scheduler proof reaches a second job of one tile
@@ -402,7 +408,8 @@ so has each scheduler part proof. An unreached cover fails ``make formal``.
        jobs, then its job is accepted (step 42, one engine). Cell 0 waits 20
        counted cycles while the turn of another cell waits one pass for its
        context and then issues a job, and both other cells receive jobs
-       before cell 0 (step 27).
+       before cell 0 (step 27). A turn dispatches its second job after its
+       second wait for prep (step 13).
      - 50
 
 3.3 Progress
@@ -460,9 +467,12 @@ that prep takes before it (scheduling document, section 2.9). At Nr = 16,
 prep finishes a tile every 111 cycles with tiles back to back, each 198 to
 220 cycles after it requests the tile's header ("Manzini-MIMO Detector:
 Datapath", section 3.1). A wait ends with a load that finds the context ready, after which the
-turn issues a job or ends, so a turn of cell j holds at most 32 w_j + 32 prep
-waits. That count is read from the RTL and is not proved. The table lists B
-for equal weights.
+turn dispatches a job or ends. The harness proves that a turn waits at most
+once before each job it dispatches and once before it ends
+(``a_prep_wait_per_job``). A turn dispatches at most 32 w_j + 31 jobs,
+because its deficit is capped and every job takes at least one vector from
+it, so a turn of cell j holds at most 32 w_j + 32 prep waits. The table
+lists B for equal weights.
 
 =========  ================  ================
 Cells      All weights 1     All weights 4
@@ -474,7 +484,9 @@ Cells      All weights 1     All weights 4
 
 The figures for two and three cells are proved. The row for eight cells is
 the bound that the checker applies in ``unit:sched``, where the property is
-checked in simulation only. The bound is for one-vector jobs, which tiles of
+checked in simulation only. ``make test-unit-sched`` and
+``make -f dv/unit/sched/unit.mk run-fairness`` pass with both properties of
+the checker. The bound is for one-vector jobs, which tiles of
 one vector or output rings of three beats produce. It has not been shown to
 be reached, because the covers stop at 40 counted cycles.
 
@@ -493,6 +505,9 @@ the invariants listed below, which the harness asserts.
   the deficit of the turn cell, and the job size is not above it.
 * The arbiter mask follows the turn cell, and the issue registers are busy
   only in the issue state.
+* Once a wait for prep has ended, the turn is in its size, check or select
+  step, with a loaded job that does not wait, or idle, until its next
+  dispatch.
 
 Weights are fixed for a run, so a weight change during a wait is not covered.
 More than two engines, cells with fewer than 32 vectors present (short jobs
@@ -583,9 +598,9 @@ Task                        Result      Time (s)
 ``sched/bmc_reenable``      PASS        53
 ``sched/cover_e1``          PASS        30
 ``progress/prove_c2``       PASS        4
-``progress/prove_c3``       PASS        16
-``progress/prove_c2_e2``    PASS        5
-``progress/prove_c3_e2``    PASS        14
+``progress/prove_c3``       PASS        13
+``progress/prove_c2_e2``    PASS        4
+``progress/prove_c3_e2``    PASS        12
 ``progress/cover_c3``       PASS        30
 ``sched_retire/prove``      PASS        41
 ``sched_retire/cover``      PASS        8
@@ -599,7 +614,7 @@ Task                        Result      Time (s)
 
 The progress rows were measured in a run of those five tasks alone, with
 ``make formal FORMAL_TASKS="..." MZD_JOBS=2`` naming the five, which took
-46 s at a load average of about 10 on 8 cores. The ``_e2`` tasks have two
+43 s at a load average of about 10 on 8 cores. The ``_e2`` tasks have two
 engines and the others one.
 
 The rows of the scheduler part tasks come from a later run of ``make formal``
@@ -759,7 +774,7 @@ that a change of the RTL inside a unit can break.
        ``out_used_q``, ``candidate_valid``, ``candidate_pick``, ``eligible``,
        ``job_pend_q``, ``rd_pend_q``, ``issue_engine_q``, ``size_q``,
        ``load_ready_q``, ``load_deficit_q``, ``load_present_q``,
-       ``load_index_q``, ``load_meta_q``, ``load_cfg_q`` and
+       ``load_index_q``, ``load_meta_q``, ``load_cfg_q``, ``commit`` and
        ``u_turn_rr.mask_q`` of ``u_dut``
      - progress harness
    * - ``state_q``, ``cell_reset``, ``cur_ready``, ``jobs_full``,

@@ -47,6 +47,7 @@ module mzd_progress_sva
   localparam int unsigned RoomMax = QuantumVectors * RecBeatsMax;
 
   // encodings of turn_state_e in mzd_sched_dwrr
+  localparam logic [2:0] TurnIdle = 3'd0;
   localparam logic [2:0] JobLoad = 3'd2;
   localparam logic [2:0] JobSize = 3'd3;
   localparam logic [2:0] JobCheck = 3'd4;
@@ -155,6 +156,29 @@ module mzd_progress_sva
   end
 
   // ===========================================================================
+  // Prep waits per job
+  // ===========================================================================
+
+  logic looped_q;
+  logic wait_ended_q;
+
+  // set by a load that ends a wait for prep, cleared by a dispatch or the turn end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      looped_q     <= 1'b0;
+      wait_ended_q <= 1'b0;
+    end else begin
+      looped_q <= turn_state_i == JobCheck && prep_held;
+      if (turn_state_i == TurnIdle || dispatch_valid_i) begin
+        wait_ended_q <= 1'b0;
+      end else if (turn_state_i == JobLoad && looped_q && !prep_held
+                   && cell_state_i[turn_cell_i] == CellActive) begin
+        wait_ended_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -162,6 +186,9 @@ module mzd_progress_sva
     a_progress :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[c] <= bound[c]);
   end
+
+  a_prep_wait_per_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_ended_q && prep_held));
 
 endmodule
 

@@ -388,6 +388,37 @@ module progress_formal
   end
 
   // ===========================================================================
+  // Prep waits per job
+  // ===========================================================================
+
+  logic       looped_q;
+  logic       wait_ended_q;
+  logic [1:0] turn_waits_q;
+
+  // wait_ended_q is set by a load that ends a wait for prep and cleared by the
+  // next dispatch or the end of the turn
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      looped_q     <= 1'b0;
+      wait_ended_q <= 1'b0;
+      turn_waits_q <= '0;
+    end else begin
+      looped_q <= prep_loop != '0;
+      if (state == TurnIdle || u_dut.commit) begin
+        wait_ended_q <= 1'b0;
+      end else if (state == JobLoad && looped_q && !prep_held
+                   && cell_state_i[turn_cell] == CellActive) begin
+        wait_ended_q <= 1'b1;
+      end
+      if (state == TurnStart) begin
+        turn_waits_q <= '0;
+      end else if (prep_loop != '0 && !looped_q && turn_waits_q != 2'd3) begin
+        turn_waits_q <= turn_waits_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -422,6 +453,14 @@ module progress_formal
       a_mask_follows_turn :
       assert (mask == mask_after || (int'(turn_cell) == NumCells - 1 && mask == '1));
       a_pend_in_issue : assert ((state == JobIssue) == (u_dut.job_pend_q || u_dut.rd_pend_q));
+
+      // a turn waits for prep at most once before each job and once at its end
+      a_prep_wait_per_job : assert (!(wait_ended_q && prep_held));
+      if (wait_ended_q) begin
+        a_wait_ended_state :
+        assert (state == TurnIdle || state == JobSelect
+                || ((state == JobSize || state == JobCheck) && !prep_pass));
+      end
       if (state == JobSize || state == JobCheck || state == JobSelect) begin
         if (cell_state_i[turn_cell] == CellActive) begin
           a_load_deficit : assert (u_dut.load_deficit_q == u_dut.deficit_q[turn_cell]);
@@ -451,6 +490,7 @@ module progress_formal
       c_long_wait_served :
       cover (served[0] && wait_q[0] >= WaitW'(40)
                                   && passed_q[0] == {{(NumCells - 1) {1'b1}}, 1'b0});
+      c_two_prep_waits : cover (u_dut.commit && turn_waits_q == 2'd2);
       c_prep_wait_served :
       cover (served[0] && wait_q[0] >= WaitW'(20) && prep_served_q[0] != '0
                                   && passed_q[0] == {{(NumCells - 1) {1'b1}}, 1'b0});
