@@ -1,23 +1,24 @@
 # =============================================================================
-# llr.sby : mzd_llr drain proofs with two cells
+# llr.sby : mzd_llr drain proof and covers with two cells
 # =============================================================================
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 10
+prove: mode prove
+prove: depth 1
 cover: mode cover
-cover: depth 12
+cover: depth 24
 
 [engines]
-bmc: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang mzd_pkg.sv mzd_fifo.sv mzd_llr_drain.sv llr_formal.sv --top llr_formal
+prove: read_slang mzd_pkg.sv mzd_fifo.sv mzd_llr_drain.sv llr_formal.sv --top llr_formal
+cover: read_slang -D LLR_COVER mzd_pkg.sv mzd_fifo.sv mzd_llr_drain.sv llr_formal.sv --top llr_formal
 prep -top llr_formal
 setundef -undriven -anyseq
 
