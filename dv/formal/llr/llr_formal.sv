@@ -673,32 +673,35 @@ module llr_formal
   // Covers
   // ===========================================================================
 
-  logic [NumCells-1:0] straddled_q;
-  logic [NumCells-1:0] stalled_q;
-  logic [NumCells-1:0] sent_q;
-  logic [NumCells-1:0] flushed_q;
-  logic [NumCells-1:0] discarded_q;
-  logic [NumCells-1:0] cancelled_q;
-  logic [   CellW-1:0] last_cell_q;
-  logic [         1:0] turns_q;
+  logic [NumCells-1:0]           straddled_q;
+  logic [NumCells-1:0][SeqW-1:0] straddle_seq_q;
+  logic [NumCells-1:0]           stalled_q;
+  logic [NumCells-1:0]           sent_q;
+  logic [NumCells-1:0]           flushed_q;
+  logic [NumCells-1:0]           discarded_q;
+  logic [NumCells-1:0]           cancelled_q;
+  logic [   CellW-1:0]           last_cell_q;
+  logic [         1:0]           turns_q;
 
   // a record selected across the end of its ring, a stall inside a record,
   // a flush after a record was sent, a flush of unsent or started records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      straddled_q <= '0;
-      stalled_q   <= '0;
-      sent_q      <= '0;
-      flushed_q   <= '0;
-      discarded_q <= '0;
-      cancelled_q <= '0;
-      last_cell_q <= '0;
-      turns_q     <= '0;
+      straddled_q    <= '0;
+      straddle_seq_q <= '0;
+      stalled_q      <= '0;
+      sent_q         <= '0;
+      flushed_q      <= '0;
+      discarded_q    <= '0;
+      cancelled_q    <= '0;
+      last_cell_q    <= '0;
+      turns_q        <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         if (u_dut.sel_valid && u_dut.sel_cell == CellW'(c)
             && RingSizeW'(u_dut.sel_off) + RingSizeW'(u_dut.sel_len) > ring_size_q[c]) begin
-          straddled_q[c] <= 1'b1;
+          straddled_q[c]    <= 1'b1;
+          straddle_seq_q[c] <= buffer_q[c][u_dut.sel_off[OffsetW-1:0]].seq;
         end
         if (axis_req.tvalid && !tready_i && axis_req.tdest == DestW'(c)
             && expect_index_q[c] != '0) begin
@@ -737,23 +740,31 @@ module llr_formal
       end
       assume (urgent_i == '0);
       assume (!dcredit_load_valid_i);
+`ifdef LLR_COVER_WRAP
+      assume (out_flush_i == '0);
+      assume (tready_i);
+`endif
     end
   end
 `endif
 
+  assign out_record_end = live && out_fire && axis_req.tlast;
+
+`ifdef LLR_COVER_WRAP
   for (genvar c = 0; c < NumCells; c++) begin : g_cover
     always_comb begin
       if (live) begin
-        c_ring_wrap : cover (out_record_end && axis_req.tdest == DestW'(c) && straddled_q[c]);
+        c_ring_wrap :
+        cover (out_record_end && axis_req.tdest == DestW'(c) && straddled_q[c]
+                             && out_tag.seq == straddle_seq_q[c]);
       end
     end
   end
 
-  assign out_record_end = live && out_fire && axis_req.tlast;
-
+`else
   always_comb begin
     if (live) begin
-      c_stall_in_record : cover (out_record_end && stalled_q != '0);
+      c_stall_in_record : cover (out_record_end && stalled_q[axis_req.tdest[0]]);
       c_cells_interleaved :
       cover (out_record_end && turns_q == 2'd2 && CellW'(axis_req.tdest) != last_cell_q);
       c_flush_then_records :
@@ -763,5 +774,6 @@ module llr_formal
       c_flush_cancels : cover (out_record_end && out_tag.epoch && cancelled_q[axis_req.tdest[0]]);
     end
   end
+`endif
 
 endmodule
