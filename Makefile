@@ -67,8 +67,8 @@ elab:
 # -----------------------------------------------------------------------------
 # Formal
 # -----------------------------------------------------------------------------
-FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/bmc ingress/cover llr/prove llr/cover llr/cover_wrap \
-                sched/bmc_e1 sched/bmc_reenable sched/cover_e1
+FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/bmc ingress/cover llr/prove llr/cover \
+                llr/cover_wrap sched/bmc_e1 sched/bmc_reenable sched/cover_e1
 
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_TASKS)

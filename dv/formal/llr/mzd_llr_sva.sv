@@ -20,6 +20,9 @@ module mzd_llr_sva
     input logic              [  NumCells-1:0] out_flush_i,
     input mzd_axis_out_req_t                  axis_req_o,
     input mzd_axis_out_rsp_t                  axis_rsp_i,
+    input logic                               out_free_valid_o,
+    input logic              [     CellW-1:0] out_free_cell_o,
+    input logic              [    OutAddrW:0] out_free_beats_o,
     input mzd_dcredit_req_t                   dcredit_req_i,
     input mzd_dcredit_rsp_t                   dcredit_rsp_o,
     input logic                               dcredit_load_valid_i,
@@ -167,6 +170,12 @@ module mzd_llr_sva
       out_fire && int'(out_cell) < NumCells && beat_q[out_cell] == '0
       |-> avail_q[out_cell] >= longint'(head_length));
 
+  // freed beats are those of the cell's record that ended in the cycle before
+  a_free_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_free_valid_o |-> int'(out_free_cell_o) < NumCells
+      && out_free_beats_o == (OutAddrW + 1)'(length_q[out_free_cell_o]));
+
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     a_sent_committed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -192,6 +201,9 @@ bind mzd_llr mzd_llr_sva #(
     .out_flush_i         (out_flush_i),
     .axis_req_o          (axis_req_o),
     .axis_rsp_i          (axis_rsp_i),
+    .out_free_valid_o    (out_free_valid_o),
+    .out_free_cell_o     (out_free_cell_o),
+    .out_free_beats_o    (out_free_beats_o),
     .dcredit_req_i       (dcredit_req_i),
     .dcredit_rsp_o       (dcredit_rsp_o),
     .dcredit_load_valid_i(dcredit_load_valid_i),
