@@ -31,7 +31,12 @@ The context RAM and the input SRAM are replaced in the proofs by
 freely at reset, and returns an unconstrained word for every other address.
 A property that checks data only at that address therefore holds for every
 address. The LLR proof drives ``mzd_llr_drain`` directly and models the output
-buffer in the harness.
+buffer in the harness. The harness registers the flush as mzd_llr does, so
+the drain applies it one cycle after the scheduler's pulse, and it writes each
+committed job of one or two records of equal length whole into its copy of the
+cell's ring. Every beat carries a tag of the cell's flush epoch, record
+number, beat index and record length, and the output checks compare it with
+the beat expected next for the cell.
 
 1.2 Bound checkers
 ------------------
@@ -75,9 +80,11 @@ sched    the drain frees only committed output beats, ring sizes and weights
 ingress  cell states follow section 2.1 of the scheduling document, rings are
          6 to 12 beats, disjoint and fixed, a release frees stored beats of
          an enabled cell only, header and engine reads are idle
-llr      rings of 3 to 8 beats at beats 0 and 8, a record is committed only
-         when it fits, a flush only on an idle cell and never with a commit
-         of that cell
+llr      rings of 3 to 8 beats at beats 0 and 8, fixed, a job of one or two
+         records is committed only when it fits, a flush only on an idle
+         cell and no commit of that cell in the flush cycle or the next,
+         ``DCREDIT`` loaded only between a reset or flush and the cell's next
+         commit, no credit message that would saturate the sink's count
 =======  ======================================================================
 
 3. Properties
@@ -148,12 +155,20 @@ cycles from reset. The unbounded FIFO proofs use property-directed reachability
      - bmc (smtbmc)
      - 14
    * - Per cell, records leave in commit order, whole, TLAST on the last beat,
-       none repeated or skipped, a flush never inside a record, the freed
-       beats match the record sent
+       none repeated or skipped, none of an epoch ended by a flush, a flush
+       never inside a record, the freed beats match the record sent
      - mzd_llr (drain)
-     - 2 cells
-     - bmc (smtbmc)
-     - 10
+     - 2 cells, rings of 3 to 8 beats
+     - k-induction (smtbmc, bitwuzla)
+     - unbounded
+   * - A record's first beat leaves only while the sink's count for the cell
+       covers the record, and the drain's count equals the sink's count less
+       the beats of records selected and not yet started, so a record
+       cancelled by a flush returns its credits
+     - mzd_llr (drain)
+     - 2 cells, rings of 3 to 8 beats
+     - k-induction (smtbmc, bitwuzla)
+     - unbounded
 
 The depths were chosen as the deepest that finish in about two minutes each.
 At 17 cycles the scheduler proof reaches a second job of one tile and the
@@ -167,11 +182,67 @@ DWRR turn of another cell. Unbounded proofs with abc pdr were run on the
 scheduler, ingress and drain harnesses and had not closed after 10 to 20
 minutes each, so they are not part of the target.
 
+The drain proof is a one-step induction. It closes because the harness
+asserts, besides the properties, the lemmas in the table below, which tie the
+drain's registers to the harness's model of the rings. Each lemma is proved
+with the rest and is assumed only in the step before the one checked. The
+lemmas of one cell are replaced by ``a_lemma_flush`` in the cycle in which the
+drain applies a flush of that cell. The lemmas name harness state, so they
+have no counterpart in the bound checker. The properties do, as
+``a_record_order``, ``a_record_whole``, ``a_record_credit``, ``a_free_record``
+and ``a_flush_between_records`` of ``mzd_llr_sva.sv``. The proof shows that
+no record is skipped, repeated or cut. That every committed record is
+eventually sent is a progress property and is not proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lemma
+     - Statement, per cell unless noted
+   * - ``a_lemma_queue_order``, ``a_lemma_record_open``, ``a_lemma_ring_order``
+     - The beats in the output FIFO, the stream stage, the rest of the
+       current record and the committed beats from the read offset carry
+       consecutive tags in that order, from the beat the output check expects
+       next to the last record committed, which ends at the write offset. A
+       record partly streamed is the current record.
+   * - ``a_lemma_offsets``
+     - Read and write offsets lie in the ring, committed and held beats do
+       not exceed it, and the read offset is the current record's next beat
+       plus its beats left.
+   * - ``a_lemma_held``
+     - Beats held in the ring equal the committed beats plus the beats of
+       records selected and not yet freed.
+   * - ``a_lemma_busy``
+     - ``busy_q`` counts the records selected whose last beat has not left.
+   * - ``a_lemma_head_length``
+     - A known or peeked head length is the length of the record at the read
+       offset.
+   * - ``a_lemma_credit``
+     - The sink's count equals the drain's count plus the beats of records
+       selected and not yet started on the output.
+   * - ``a_lemma_disabled``
+     - A cell that may be loaded through ``DCREDIT`` holds no committed,
+       selected or held beats.
+   * - ``a_lemma_flush``
+     - In the cycle in which the drain applies the flush, the cell has no
+       beat queued and no beats to free, only the record started in the
+       pulse cycle can be under way, and the harness holds the cell's ring
+       as empty.
+   * - ``a_lemma_queue``, ``a_lemma_cells``, ``a_lemma_current`` (all cells)
+     - FIFO pointers agree with its count, every stored cell number is below
+       two, and the current record's registers agree with its ring and with
+       the stream stage.
+
 3.2 Covers
 ----------
 
 Each bounded task has a cover task that shows its scenario is reachable. An
 unreached cover fails ``make formal``.
+The llr cover tasks fix both rings at 3 beats and leave out urgent writers
+and ``DCREDIT`` loads, and ``cover_wrap`` also holds TREADY high and issues no
+flush. This keeps the search short, and a scenario reached under these
+limits is reachable under the assumptions of section 2 as well.
 
 .. list-table::
    :header-rows: 1
@@ -188,10 +259,18 @@ unreached cover fails ``make formal``.
      - the smallest ring full, a store for one cell next to an overrun of the
        other, a store on the last credit
      - 16
-   * - llr
-     - three 3-beat records of one cell, a record after a flush, records of
-       both cells in turn
-     - 12
+   * - llr (``cover``)
+     - a record stalled by TREADY between its beats and then finished (step
+       7), three records alternating between the cells (step 8), a flush with
+       committed records unsent, then a record of the new epoch (step 8), a
+       record started in the pulse cycle cancelled, then a record of the new
+       epoch (step 9), a flush after a record was sent, then two records
+       (step 13)
+     - 24
+   * - llr (``cover_wrap``)
+     - in each cell, a record that crosses the end of its ring sent whole
+       (step 12)
+     - 24
 
 4. Results
 ==========
@@ -210,12 +289,17 @@ Task                        Result      Time (s)
 ``fifo/prove_d4``           PASS        2
 ``ingress/bmc``             PASS        55
 ``ingress/cover``           PASS        2
-``llr/bmc``                 PASS        75
-``llr/cover``               PASS        17
+``llr/prove``               PASS        33
+``llr/cover``               PASS        26
+``llr/cover_wrap``          PASS        55
 ``sched/bmc_e1``            PASS        17
 ``sched/bmc_reenable``      PASS        53
 ``sched/cover_e1``          PASS        30
 ==========================  ==========  ========
+
+The three llr rows were measured on their own, by
+``make formal FORMAL_TASKS="llr/prove llr/cover llr/cover_wrap"`` with
+``MZD_JOBS=2``, which took 81 s.
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
 scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The
@@ -241,6 +325,10 @@ flush, which the register rules allow. ``unit:sched``
 
 Each proof was run once against a copy of the RTL with one deliberate fault,
 to show that it can fail. The table lists the faults and what found them.
+A fault makes the drain induction fail at a lemma, which alone does not show
+a reachable failure, so each drain fault was also run as a 12-cycle bmc
+(smtbmc, yices) of the harness with its lemmas left out, which gives a trace
+from reset.
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +340,15 @@ to show that it can fail. The table lists the faults and what found them.
      - ``sched/bmc_e1`` (``a_release_beats``, step 14) and ``unit:sched``
        (``a_release_in_order``)
    * - drain TLAST one beat early inside a record
-     - ``llr/bmc`` (``a_out_last``, step 6)
+     - ``llr/prove`` (``a_lemma_current`` and others), bmc without lemmas
+       (``a_out_last``, step 6)
+   * - drain goes on with a record under way when the flush of its cell
+       cancels it
+     - ``llr/prove`` (``a_lemma_busy``), bmc without lemmas (``a_out_beat``,
+       step 7)
+   * - drain returns the credits of a cancelled record twice
+     - ``llr/prove`` (``a_lemma_credit``), bmc without lemmas
+       (``a_out_credit``, step 9)
    * - ingress stores a beat without a credit
      - ``ingress/bmc`` (``a_store_has_credit``, step 3)
    * - FIFO read pointer without wrap at depth 3
@@ -283,3 +379,10 @@ that a change of the RTL inside a unit can break.
    * - ``beat_hit``, ``store``, ``hdr_take``, ``used``, ``wr_valid_q`` and
        ``wr_addr_q`` of ``mzd_ingress``
      - ingress checker
+   * - ``rd_off_q``, ``committed_q``, ``credit_q``, ``known_q``, ``len_q``,
+       ``busy_q``, ``rr_q``, ``bg_rr_q``, ``peek_valid_q``, ``peek_cell_q``,
+       ``peek_beats``, the ``cur_*_q`` and ``st_*_q`` registers, ``sel_valid``,
+       ``sel_cell``, ``sel_off``, ``sel_len`` and ``refund`` of ``u_dut``, and
+       ``storage_q``, ``read_ptr_q``, ``write_ptr_q`` and ``count_q`` of
+       ``u_dut.u_out_fifo``
+     - llr harness

@@ -384,7 +384,7 @@ module llr_formal
   // ===========================================================================
 
   // Every beat of a cell between the output port and the write offset is
-  // walked in order (output queue, stream stage, current record, committed
+  // checked in order (output queue, stream stage, current record, committed
   // beats), and each must carry the tag that the output check expects next.
   typedef struct packed {
     logic [OutBeatW-1:0] data;
@@ -494,6 +494,8 @@ module llr_formal
       own_queued        = 1'b0;
 
       // output queue, oldest first
+      // read_slang misreads a size cast inside an index, so each index is
+      // computed into a variable first
       lm_queue_order[c] = 1'b1;
       for (int k = 0; k < QueueDepth; k++) begin
         queue_beat_t entry;
