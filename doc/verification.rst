@@ -182,17 +182,19 @@ DWRR turn of another cell. Unbounded proofs with abc pdr were run on the
 scheduler, ingress and drain harnesses and had not closed after 10 to 20
 minutes each, so they are not part of the target.
 
-The drain proof is a one-step induction. It closes because the harness
-asserts, besides the properties, the lemmas in the table below, which tie the
-drain's registers to the harness's model of the rings. Each lemma is proved
-with the rest and is assumed only in the step before the one checked. The
-lemmas of one cell are replaced by ``a_lemma_flush`` in the cycle in which the
-drain applies a flush of that cell. The lemmas name harness state, so they
+The drain proof is a one-step induction on the bitwuzla solver, which must
+therefore be installed beside yices. With yices or boolector the same
+induction step had not finished after 200 to 300 s. It closes because the
+harness asserts, besides the properties, the lemmas in the table below, which
+tie the drain's registers to the harness's model of the rings. Each lemma is
+proved with the rest and is assumed only in the step before the one checked.
+The lemmas of one cell are replaced by ``a_lemma_flush`` in the cycle in which
+the drain applies a flush of that cell. The lemmas name harness state, so they
 have no counterpart in the bound checker. The properties do, as
 ``a_record_order``, ``a_record_whole``, ``a_record_credit``, ``a_free_record``
-and ``a_flush_between_records`` of ``mzd_llr_sva.sv``. The proof shows that
-no record is skipped, repeated or cut. That every committed record is
-eventually sent is a progress property and is not proved.
+and ``a_flush_between_records`` of ``mzd_llr_sva.sv``. The proof shows that no
+record is skipped, repeated or cut. That every committed record is eventually
+sent is a progress property and is not proved.
 
 .. list-table::
    :header-rows: 1
