@@ -351,6 +351,9 @@ from reset.
    * - drain returns the credits of a cancelled record twice
      - ``llr/prove`` (``a_lemma_credit``), bmc without lemmas
        (``a_out_credit``, step 9)
+   * - drain frees one beat fewer than the record sent
+     - ``llr/prove`` (``a_free_beats``), bmc without lemmas (``a_free_beats``,
+       step 6), and the K_MAX 16 build of ``unit:llr`` (``a_free_record``)
    * - ingress stores a beat without a credit
      - ``ingress/bmc`` (``a_store_has_credit``, step 3)
    * - FIFO read pointer without wrap at depth 3
