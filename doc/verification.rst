@@ -352,9 +352,9 @@ holds fewer than two words, counting the one on its way from the RAM. The
 progress property (a backlogged eligible cell receives a job within a bound)
 is beyond the scheduler proof, which does not reach the length of one DWRR
 turn of another cell, so it is proved on ``mzd_sched_dwrr`` alone by
-k-induction (section 3.3). Unbounded proofs with abc pdr were run on the
-scheduler and drain harnesses and had not closed after 10 to 20 minutes
-each, so they are not part of the target. abc pdr on the retire, stream and
+k-induction (section 3.3). An unbounded proof with abc pdr was run on the
+whole-unit scheduler harness and had not closed after 10 to 20 minutes, so it
+is not part of the target. abc pdr on the retire, stream and
 slots harnesses without their invariants had not closed after one to five
 minutes either.
 

@@ -39,7 +39,7 @@ Liu, 2007), sections 3 and 4.
 ## Use
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-yices and abc, Python 3 with NumPy, and for synthesis and layout the OpenROAD
+yices, bitwuzla and abc, Python 3 with NumPy, and for synthesis and layout the OpenROAD
 flow with its ASAP7 platform in `$FLOW_HOME`.
 
 | Command | What it runs |
