@@ -32,9 +32,10 @@ The table lists every finding.
        shares come out near 33/33/17/17%.
      - Serious
      - A cell with undispatched input keeps its deficit while blocked by its
-       own rings, context or a partial job, and gets no new grant while it
-       holds 32 or more. The turn waits while no engine slot is free. Rings
-       are sized by weight.
+       own rings or job FIFO, and gets no new grant while it holds 32 or
+       more. A turn whose next context is still in prep waits for it, and a
+       cell short only of input loses its deficit. The turn waits while no
+       engine slot is free. Rings are sized by weight.
      - ``unit:sched`` (``sched_deficit_keep``), ``unit:sched/run-fairness``
        (``sched_dwrr_fairness``), ``top:fairness``
    * - R2

@@ -91,15 +91,15 @@ which is at least eight tiles per cell after start-up.
 | Aggregate throughput | 256-QAM, K 16, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 64-QAM, K 32, 8/16/32/4 corner build (4 engines), the same four cases | 0.2084, 0.2500, 0.2000, 0.2500 vectors/cycle | 0.125 | `make -f dv/tb/tb.mk BUILD=build/tb_8_16_32_4 CORNER=8_16_32_4 TEST=throughput_64qam run` |
 | Engine idle cycles | every K 16 case above in the default build, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
-| Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,064, 2,048, 1,024, 1,056 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
-| Fairness, worst count per cell in an 8,192-record window | same, tiles of 32 | 3,531 (missed), 2,176 (missed), 1,248 (missed), 1,248 (missed) records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
-| Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats | 0.0000 % | 2 % | `make test-top-fairness` |
+| Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,096, 2,048, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
+| Fairness, worst count per cell in an 8,192-record window | same, tiles of 32 | 4,117, 2,027, 1,016, 1,032 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
+| Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats | -3.19 % (0.2427 vectors/cycle with the fifth cell idle, 0.2505 with it stalled) | 2 % | `make test-top-fairness` |
 | Cost of a stalled cell to the others | three cells running, one stalled | 0.0000 % | 2 % | `make test-top-isolation_stall` |
 | Cost of a cell faulted by a malformed packet | three cells running, the fourth FAULTED by a header with Nt = 5, against the fourth idle | 0.0000 % | 2 % | `make test-top-isolation_format` |
 | Cost of a cell whose vectors are flagged PIVOT | three cells running, the fourth on a rank-deficient tile, against a healthy tile of the same shape | 0.0000 % | 2 % | `make test-top-isolation_pivot` |
 | 256-QAM records under MMSE ordering | 273 vectors in real and complex mode, 107 of them with more than one allowed order | every permutation allowed, all equal to the model's stable order | an allowed order, LLRs within the datapath tolerance | `make test-top-order_256qam` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3 | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
-| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 955 cycles | 4,096 | `make test-top-start_latency` |
+| Start latency, worst | reset register values, 64-QAM, 7 backlogged cells | 1,016 cycles | 4,096 | `make test-top-start_latency` |
 | Hard-decision bit errors, block / model | 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 421/414, 160/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
 | Hard-decision bit errors, block / model | 64-QAM, K 16, 14 / 17 / 20 dB, 6,144 bits each | 500/493, 177/176, 80/82 | at most 1.1 x model | `make test-top-accuracy_64qam` |
 | LLR sign agreement where the model's magnitude exceeds 1 | both sets above | 100 % of 11,546 and 17,459 bits | 99.5 % | `make test-top-accuracy_16qam`, `..._64qam` |
@@ -278,13 +278,14 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
-- Fairness misses the 2 % limit, which is relative to each cell's own share (`top:fairness`, listed in `dv/known_failures.txt`). With 256-vector tiles every window from record 512 on holds exactly 4,096, 2,048, 1,024 and 1,024 records, but a window that starts within the first 512 records gives the last weight-1 cell 1,056 records against 1,024 +-20, one 32-vector job over. With 32-vector tiles the weight-4 cell receives 3,531 records against 4,096 +-81 and each weight-1 cell 1,248 against 1,024 +-20, in steady state as well. A likely cause, read from the grant rule and not confirmed by a trace, is that a cell blocked during its turn keeps its deficit but is granted again only once the deficit falls below 32, so a weight-4 cell that waits for prepared 32-vector tiles loses part of its turns.
-- The scheduler alone misses the fairness limit on dispatched vectors. In `unit:sched/run-fairness` (`sched_dwrr_fairness`, weights 4:2:1:1, 256-vector tiles) the worst 8,192-vector window after every cell has started gives cell 3 (weight 1) 1,056 vectors against 1,024 +-20 and the weight-4 cell 4,064 against 4,096 +-81, one 32-vector turn off each. The test is listed in `dv/known_failures.txt`.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
 - The full default build has no synthesis total. In `make synth` the mzd_top, mzd_order and mzd_chol parts finished, but the flat mzd_tree part was stopped by the machine's out-of-memory killer at 5.4 GB during technology mapping, after 41 minutes, while other jobs shared the machine. The last mzd_tree figure is from before its level stages were reduced (1,393,439 cells per engine), and one reduced stage alone is 120,317 cells.
 - The design is large. The K-best tree was about 1.4 million cells per engine before its stages were reduced by about a fifth. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop. The sort network kept in the stage costs 6 % more cells than the sort it replaced.
 - mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Layout was not run, so the margin after placement is not known.
-- The formal proofs of mzd_sched, mzd_ingress and mzd_llr are bounded and shallow (17, 14 and 10 cycles), because deeper steps took many minutes each. At 17 cycles no context stream completes and no job is committed, so the commit and context-data properties are checked only by the bound checkers in the unit tests. The progress property is not proved. Only the mzd_fifo proofs are unbounded.
+- The formal proofs of `doc/verification.rst` run at two or three cells. The whole-unit scheduler proof stays bounded at 17 and 20 cycles; its commit, context and slot properties are proved without a bound on the scheduler's parts (retire, stream, slots and the links between them), whose assumptions on one another form a circle that is argued in the document and not checked by a tool. The stream proof compares only the low 12 bits of a context word that waits in an engine's buffer after its slot was refilled. The drain proof shows that no record is skipped, repeated or cut, but not that every committed record is sent in the end. The harnesses read internal signals (section 5 of the document), so renaming one breaks them.
+- The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) counts neither cycles in which an engine holds a job or read handshake nor cycles in which a turn waits for prep. The proof does not bound how long one wait for prep lasts.
+- A turn whose cell's next context is still in prep waits for it, and no other cell is served meanwhile. This keeps each turn whole, which the fairness limit needs, but it costs engine cycles when prep is the bottleneck. In the unit test `sched_ctx_isolation` (engines at 2 cycles per vector, tiles of 1 to 40 vectors), an instrumented copy showed engine-empty cycles rise from 193 to 8,368 in 30,000 cycles against the rule without the wait. The requirement cases show no idle cycle.
+- In the stalled-cell case of `top:fairness` the other four cells run at 0.2427 vectors/cycle while the fifth cell is idle, against 0.2505 while it is stalled, because the weight-4 cell ran out of input for a while with the others held by their own output rings. Why the weight-4 cell ran dry was not traced.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
 - `.ci/run` takes about 36 to 38 minutes on a machine of 8 cores, over the half hour it aims at (36 min 28 s for the last whole run on a clean clone). On a clean clone, lint to coverage took 25 minutes, `make formal` 131 s and `make mutants` 9 minutes 42 s, each measured on its own because the formal stage of that run still named the two arbiter files that were merged into one.
@@ -299,5 +300,5 @@ yet built or a weakness that a test or a reading found.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
 - Layout closed for mzd_csr only. mzd_ingress and mzd_sched, in the default `make pnr` list, were not laid out, and the larger units cannot be laid out on the build machine. `make gatesim` has never run, because synthesis of the `1_4_4_1` build for its netlist was stopped after 93 minutes when the shared machine ran out of memory. The gate-level check from unknown initial values is therefore not done.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
-- mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern, and the two macro models in `dv/models` differ only in their sizes. Neither was merged.
+- mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
 - A flush completes only after the cell's init message has been taken on the credit port, so a sender that holds ready low keeps the cell FLUSHING for as long as it does. No time-out ends such a flush.
