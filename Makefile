@@ -73,33 +73,45 @@ FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/bmc ingress/cover llr/bmc ll
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_TASKS)
 
-SYNTH_TOP   ?= mzd_top
+SYNTH_TOP    ?= mzd_top
 # a build corner such as 1_4_4_1 synthesizes mzd_build with those parameters
-SYNTH_BUILD ?=
-build_params = NumCells $(word 1,$(subst _, ,$(1))) NrMax $(word 2,$(subst _, ,$(1))) \
-               KMax $(word 3,$(subst _, ,$(1))) NumEngines $(word 4,$(subst _, ,$(1)))
-SYNTH_DIR    = $(BUILD)/synth_$(if $(SYNTH_BUILD),mzd_build_$(SYNTH_BUILD),$(SYNTH_TOP))
+SYNTH_BUILD  ?=
+# top parameters as name value pairs, such as "KMax 4 Level 0" for a wrapper
+SYNTH_PARAMS ?=
+build_params  = NumCells $(word 1,$(subst _, ,$(1))) NrMax $(word 2,$(subst _, ,$(1))) \
+                KMax $(word 3,$(subst _, ,$(1))) NumEngines $(word 4,$(subst _, ,$(1)))
+empty        :=
+space        := $(empty) $(empty)
+param_suffix  = $(if $(strip $(1)),_$(subst $(space),_,$(strip $(1))))
+SYNTH_DIR     = $(BUILD)/synth_$(if $(SYNTH_BUILD),mzd_build_$(SYNTH_BUILD),$(SYNTH_TOP))$(call param_suffix,$(SYNTH_PARAMS))
 
 synth:
-	MZD_PARAMS="$(if $(SYNTH_BUILD),$(call build_params,$(SYNTH_BUILD)))" \
+	@test -z "$(SYNTH_BUILD)" -o -z "$(SYNTH_PARAMS)" || { echo "SYNTH_BUILD and SYNTH_PARAMS exclude each other"; exit 1; }
+	MZD_PARAMS="$(if $(SYNTH_BUILD),$(call build_params,$(SYNTH_BUILD)),$(SYNTH_PARAMS))" \
 	    bash syn/synth.sh $(SYNTH_DIR) $(if $(SYNTH_BUILD),mzd_build,$(SYNTH_TOP))
 
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
 # One unit at a time. Units past about 30,000 cells do not fit the memory of
-# the build machine and are left out of the default list.
-PNR_UNITS ?= mzd_csr mzd_ingress mzd_sched
-PNR_TOP   ?=
-PNR_ARGS  ?=
-pnr_runs   = $(or $(PNR_TOP),$(PNR_UNITS))
+# the build machine and are left out of the default list. The larger units are
+# laid out through their wrappers in syn/ at a reduced size or as one stage,
+# with PNR_PARAMS as name value pairs for the one top of PNR_TOP.
+PNR_UNITS  ?= mzd_csr mzd_ingress mzd_sched
+PNR_TOP    ?=
+PNR_PARAMS ?=
+PNR_ARGS   ?=
+pnr_runs    = $(or $(PNR_TOP),$(PNR_UNITS))
+pnr_dir     = $(BUILD)/pnr_$(1)$(call param_suffix,$(PNR_PARAMS))
 
 pnr:
+	@test -z "$(PNR_PARAMS)" -o "$(words $(PNR_TOP))" = 1 || { echo "PNR_PARAMS needs one PNR_TOP"; exit 1; }
 	status=0; \
 	for unit in $(pnr_runs); do \
-	    bash syn/pnr.sh $(BUILD)/pnr_$$unit $$unit $(PNR_ARGS) || status=1; \
+	    MZD_PARAMS="$(PNR_PARAMS)" bash syn/pnr.sh $(BUILD)/pnr_$${unit}$(call param_suffix,$(PNR_PARAMS)) \
+	        $$unit $(PNR_ARGS) || status=1; \
 	done; \
-	python3 syn/pnr_report.py $(foreach unit,$(pnr_runs),$(BUILD)/pnr_$(unit) $(unit)) || status=1; \
+	python3 syn/pnr_report.py $(foreach unit,$(pnr_runs),$(call pnr_dir,$(unit)) $(unit)) || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------

@@ -4,18 +4,19 @@
 # MZD_ROOT (the repository), MZD_TOP (the block, mzd_top by default),
 # MZD_FILELIST (rtl/mzd.f by default) and MZD_PARAMS (top parameters as name
 # value pairs) come from syn/synth.sh and syn/pnr.sh. One config and one SDC
-# serve every block.
+# serve every block. A top with a file of its own name in syn/ is a wrapper
+# (mzd_build, or a unit with integer parameters) and is read after the list.
 
 MZD_FILELIST              ?= $(MZD_ROOT)/rtl/mzd.f
 MZD_PARAMS                ?=
-MZD_BUILD_FILE             = $(if $(filter mzd_build,$(MZD_TOP)),$(MZD_ROOT)/syn/mzd_build.sv)
+MZD_WRAPPER_FILE           = $(wildcard $(MZD_ROOT)/syn/$(MZD_TOP).sv)
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(MZD_TOP)
 export DESIGN_NICKNAME     = $(MZD_TOP)
 
 export VERILOG_FILES       = $(shell sed -e '/^\s*\/\//d' -e '/^\s*$$/d' -e 's|^|$(MZD_ROOT)/|' $(MZD_FILELIST)) \
-                             $(MZD_BUILD_FILE)
+                             $(MZD_WRAPPER_FILE)
 export VERILOG_TOP_PARAMS  = $(MZD_PARAMS)
 export VERILOG_DEFINES     = -DMZD_ASAP7_MACROS
 export SDC_FILE            = $(MZD_ROOT)/syn/mzd.sdc

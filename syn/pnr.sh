@@ -2,7 +2,7 @@
 # =============================================================================
 # pnr.sh : lay out one unit with the OpenROAD flow
 # =============================================================================
-# usage: syn/pnr.sh BUILD_DIR TOP [VARIABLE=value ...]
+# usage: [MZD_PARAMS="Name value ..."] syn/pnr.sh BUILD_DIR TOP [VARIABLE=value ...]
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -12,7 +12,8 @@ shift 2
 
 flow() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    MZD_ROOT="$root" MZD_TOP="$top" WORK_HOME="$build" NUM_CORES="${NUM_CORES:-3}" "$@"
+    MZD_ROOT="$root" MZD_TOP="$top" MZD_PARAMS="${MZD_PARAMS:-}" WORK_HOME="$build" \
+    NUM_CORES="${NUM_CORES:-3}" "$@"
 }
 
 cd "$build"
