@@ -658,54 +658,39 @@ the exception in ``a_release_ptr_in_ring``.
 ``make formal`` runs every task through ``dv/formal/run_formal.sh``, in
 parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
 the task is listed in ``dv/known_failures.txt``. A cover task passes only when
-every cover is reached. The table gives the results of ``make formal`` with
-``MZD_JOBS=2``, which took 132 s in total on a machine shared with other
-jobs. The ingress rows are from
-``make formal FORMAL_TASKS="ingress/prove ingress/cover ingress/sender"``
-with ``MZD_JOBS=2``, which took 59 s while two simulator builds shared the
-machine.
+every cover is reached. The table gives the results of one run of
+``make formal`` with ``MZD_JOBS=2`` and all 24 tasks, which took 247 s in
+total on a machine shared with a layout run.
 
 ==========================  ==========  ========
 Task                        Result      Time (s)
 ==========================  ==========  ========
 ``fifo/prove_d3``           PASS        1
 ``fifo/prove_d4``           PASS        2
-``ingress/prove``           PASS        59
-``ingress/cover``           PASS        11
-``ingress/sender``          PASS        43
-``llr/prove``               PASS        33
-``llr/cover``               PASS        26
-``llr/cover_wrap``          PASS        55
-``sched/bmc_e1``            PASS        17
-``sched/bmc_reenable``      PASS        53
-``sched/cover_e1``          PASS        30
-``progress/prove_c2``       PASS        4
+``ingress/prove``           PASS        14
+``ingress/cover``           PASS        6
+``ingress/sender``          PASS        11
+``llr/prove``               PASS        46
+``llr/cover``               PASS        42
+``llr/cover_wrap``          PASS        74
+``sched/bmc_e1``            PASS        11
+``sched/bmc_reenable``      PASS        51
+``sched/cover_e1``          PASS        25
+``sched_retire/prove``      PASS        32
+``sched_retire/cover``      PASS        7
+``sched_stream/prove``      PASS        7
+``sched_stream/cover``      PASS        34
+``sched_slots/prove``       PASS        1
+``sched_slots/cover``       PASS        1
+``sched_links/prove``       PASS        18
+``sched_links/cover``       PASS        7
+``progress/prove_c2``       PASS        3
 ``progress/prove_c3``       PASS        13
 ``progress/prove_c2_e2``    PASS        4
-``progress/prove_c3_e2``    PASS        12
-``progress/cover_c3``       PASS        30
-``sched_retire/prove``      PASS        41
-``sched_retire/cover``      PASS        8
-``sched_stream/prove``      PASS        11
-``sched_stream/cover``      PASS        49
-``sched_slots/prove``       PASS        2
-``sched_slots/cover``       PASS        2
-``sched_links/prove``       PASS        26
-``sched_links/cover``       PASS        8
+``progress/prove_c3_e2``    PASS        15
+``progress/cover_c3``       PASS        38
 ==========================  ==========  ========
 
-The progress rows were measured in a run of those five tasks alone, with
-``make formal FORMAL_TASKS="..." MZD_JOBS=2`` naming the five, which took
-43 s at a load average of about 10 on 8 cores. The ``_e2`` tasks have two
-engines and the others one.
-
-The rows of the scheduler part tasks come from a later run of ``make formal``
-with ``MZD_JOBS=2`` and all 17 tasks, which took 203 s in total while the
-machine carried a load average of about 12.
-
-The three llr rows were measured on their own, by
-``make formal FORMAL_TASKS="llr/prove llr/cover llr/cover_wrap"`` with
-``MZD_JOBS=2``, which took 81 s.
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
 scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The

@@ -49,7 +49,7 @@ flow with its ASAP7 platform in `$FLOW_HOME`.
 | `make test COVERAGE=1` | the same tests built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
 | `make coverage` | merges the data of `make test COVERAGE=1` with `verilator_coverage` and prints line and branch coverage of `rtl/` per unit and in total, then every cover point of `dv/tb/tb_cover.sv`. It fails below 90 % lines or branches, on a cover point not hit, or when data is missing. Its figures are under Measured Results. |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
-| `make formal` | SymbiYosys proofs of `mzd_fifo`, `mzd_sched`, `mzd_ingress` and the `mzd_llr` drain at two cells, with their covers (`doc/verification.rst`), 132 s with `MZD_JOBS=2` |
+| `make formal` | SymbiYosys proofs at two or three cells, with their covers (`doc/verification.rst`): `mzd_fifo`, `mzd_ingress` and the `mzd_llr` drain without a bound, `mzd_sched` bounded at 17 and 20 cycles and its retire, stream, slot and link parts without a bound, and the progress bound of `mzd_sched_dwrr`; 24 tasks in 247 s with `MZD_JOBS=2` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (33 of 33 killed) |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one), then the layout figures |
