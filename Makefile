@@ -23,6 +23,9 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # the default build, then the two corner builds that cover every limit
 BUILDS     := 8_16_16_2 1_4_4_1 8_16_32_4
+# unit wrappers for layout at reduced sizes, read by slang only: Verilator
+# -Wall flags the constants of the packages of units a wrapper leaves out
+LAYOUT_WRAPPERS := mzd_llr_build mzd_prep_build mzd_order_build mzd_tree_build mzd_tree_stage_build
 build_args = -GNumCells=$(word 1,$(subst _, ,$(1))) -GNrMax=$(word 2,$(subst _, ,$(1))) \
              -GKMax=$(word 3,$(subst _, ,$(1))) -GNumEngines=$(word 4,$(subst _, ,$(1)))
 
@@ -33,6 +36,7 @@ lint:
 	    --top-module mzd_build $(call build_args,$(b)) &&) true
 	$(foreach b,$(BUILDS),slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build \
 	    $(subst -G,-G ,$(call build_args,$(b))) &&) true
+	$(foreach w,$(LAYOUT_WRAPPERS),slang --quiet -f $(RTL_F) syn/$(w).sv --top $(w) &&) true
 
 # -----------------------------------------------------------------------------
 # Tests
