@@ -108,15 +108,15 @@ which is at least eight tiles per cell after start-up.
 | Cholesky interval | back to back, a job switch at every vector | 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM, 256-QAM | 8, 8, 16 cycles | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 97.7 % (1,293 of 1,323 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.3 % (1,042 of 1,060 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 97.7 % (1,297 of 1,327 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.4 % (1,041 of 1,058 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
 channels with variance 0.5 per real dimension.
 
-The coverage data comes from every test of `make test` except the three known
-failures, which write no data. The table gives the figures of `make coverage`
+The coverage data comes from every test of `make test` except the one known
+failure, which writes no data. The table gives the figures of `make coverage`
 per unit. `mzd_top` and `mzd_engine` hold no statement blocks of their own.
 
 | Unit | Line points | Branch points |
@@ -124,13 +124,13 @@ per unit. `mzd_top` and `mzd_engine` hold no statement blocks of their own.
 | mzd_chol | 449 of 463, 97.0 % | 95 of 96, 99.0 % |
 | common (FIFO, RAM, arbiter, reset synchronizer) | 11 of 12, 91.7 % | 22 of 22, 100.0 % |
 | mzd_csr | 66 of 69, 95.7 % | 45 of 46, 97.8 % |
-| mzd_ingress | 87 of 89, 97.8 % | 97 of 98, 99.0 % |
+| mzd_ingress | 88 of 90, 97.8 % | 97 of 98, 99.0 % |
 | mzd_llr | 75 of 76, 98.7 % | 115 of 116, 99.1 % |
 | mzd_order | 117 of 118, 99.2 % | 218 of 218, 100.0 % |
 | mzd_prep | 310 of 316, 98.1 % | 182 of 190, 95.8 % |
-| mzd_sched | 67 of 69, 97.1 % | 136 of 138, 98.6 % |
+| mzd_sched | 70 of 72, 97.2 % | 135 of 136, 99.3 % |
 | mzd_tree | 111 of 111, 100.0 % | 132 of 136, 97.1 % |
-| Total | 1,293 of 1,323, 97.7 % | 1,042 of 1,060, 98.3 % |
+| Total | 1,297 of 1,327, 97.7 % | 1,041 of 1,058, 98.4 % |
 
 ## Synthesis
 
@@ -205,9 +205,16 @@ depends on it. An unknown `ce_in`, or an unknown address or write enable while
 `make pnr` runs the stock OpenROAD flow on ASAP7 for one unit at a time, from
 `syn/config.mk` and `syn/mzd.sdc`, in `build/pnr_<unit>`. The clock is
 3,125 ps, and every port apart from the clock carries a maximum delay of
-937.5 ps and a minimum delay of 20 ps, in and out. The reset port is timed
-like a data input here, while the netlist timing of `make synth` leaves it
-untimed because it is not yet buffered. The flow runs with 3 threads.
+937.5 ps and a minimum delay of 20 ps, in and out. A unit is laid out alone,
+while the neighbours that drive and take its ports sit on the same clock
+tree, so the port delays are taken from the clock at one register of the unit
+(`-reference_pin`). After clock tree synthesis the ports therefore see the
+unit's own insertion delay rather than an ideal edge, and before it the
+reference adds nothing. The reset port is timed like a data input here, while
+the netlist timing of `make synth` leaves it untimed because it is not yet
+buffered. The macro placer keeps a halo of 6 um around each RAM macro, with a
+placement blockage of 2 um, so hold buffers at the port and macro pins find
+room beside the macros. The flow runs with 3 threads.
 
 A run closes when every net is routed, the router reports no DRC violation
 and neither corner (WC, BC) has negative setup or hold slack.
@@ -215,30 +222,74 @@ and neither corner (WC, BC) has negative setup or hold slack.
 missing report or field fails it. `make pnr` fails when any run does not
 close.
 
-The figures below come from the layout of `make pnr PNR_TOP=mzd_csr` and were
-printed by `syn/pnr_report.py`.
+The figures below were printed by `syn/pnr_report.py` at the end of
+`make pnr PNR_TOP=mzd_csr` and `make pnr PNR_TOP=mzd_sched`, with the SDC and
+flow configuration above.
 
-| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Closed |
-|---|---|---|---|---|---|---|---|---|---|
-| mzd_csr | 13,225 | 1,547.8 | 354.8 | 58.5 | 910.9 | 21.6 | 0 | 0 | yes |
+| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Closed | Run time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| mzd_csr | 12,268 | 1,477.9 | 491.1 | 20.4 | 906.5 | 19.5 | 0 | 0 | yes | 1,924 s |
+| mzd_sched | 40,595 | 16,639.0 | 1,131.3 | 0.1 | 1,680.1 | -3.4 | 0 | 0 | no | 5,077 s, 20.0 GB peak |
 
 Cells and area count every placed instance apart from fillers, tap and decap
-cells. Slack is taken from the extracted parasitics of the routed design. The
-flow and the check step of this run were started one after the other with the
-commands of `syn/pnr.sh`, because the script gained the check step while the
-flow was running. The run took 6,924 s while the machine was shared.
+cells. Slack is taken from the extracted parasitics of the routed design.
 
-The other units were not laid out, for the reasons below.
+mzd_sched misses hold at the BC corner by 3.4 ps at one endpoint, the port
+`ctx_wr_data_i[4]`, which runs through one input buffer straight into the
+data pin of a context RAM macro. The macro's clock arrives 11 ps after the
+reference register's and the macro asks for 50 ps of hold. The flow repairs
+hold at the WC corner only, where the same path meets it by 0.1 ps. Three
+earlier runs of mzd_sched stopped before routing. The first, with the port
+delays taken from the ideal clock, found 7,342 hold violations of up to 641 ps
+after clock tree synthesis and reached the resizer's buffer limit. The
+second, with a macro halo of 2 um, could not legalize 115 hold buffers in the
+2 um strips between the macros and the core edge, where the port pins sit. The
+third, with a halo of 10 um, could not fit the four macros into the core.
 
-| Unit | Cells after synthesis | Reason |
-|---|---|---|
-| mzd_ingress | not known | not run, because the mzd_csr run took almost two hours on the shared machine |
-| mzd_sched | 38,150 | over the 30,000 cells that fit the memory of the build machine, and not run for lack of time |
-| mzd_llr, mzd_prep, mzd_order, mzd_chol, mzd_tree | 70,620 to 1,393,439 | too large for the build machine |
+mzd_ingress (49,553 cells after synthesis) was stopped at the start of
+detailed routing, after global routing with 1,073 ps of setup slack, because
+its detailed routing would have needed about 20 GB next to that of mzd_sched
+on a machine of 24 GB. It has no layout figures.
 
-No reduced build of a unit was laid out. The unit tops take the build as a
-struct parameter (`Cfg`), which the flow cannot set, and only `mzd_build` takes
-integer parameters.
+Units above about 30,000 cells are laid out at a reduced size or as one of
+their repeated stages. The unit tops take the build as the struct parameter
+`Cfg`, so each has a wrapper in `syn/` (`mzd_llr_build`, `mzd_prep_build`,
+`mzd_order_build`, `mzd_tree_build`, `mzd_tree_stage_build`) that takes the
+unit's parameters as integers, builds `Cfg` and brings every unit port to its
+own ports. `syn/config.mk` reads `syn/<top>.sv` after the file list whenever
+that file exists. Modules with integer parameters only, such as
+`mzd_chol_column` and `mzd_tree_lanes`, are named directly. Parameters are
+given as name value pairs, for example
+`make pnr PNR_TOP=mzd_llr_build PNR_PARAMS="NumCells 1 KMax 4 NumEngines 1"`,
+and the build folder carries them in its name. The wrappers are read by slang
+in `make lint`. Verilator `-Wall` flags the unused constants of the packages of
+units that a wrapper leaves out, and they are not linted with it.
+
+The table gives the synthesis of the candidates, one
+`make synth SYNTH_TOP=<target> SYNTH_PARAMS="<parameters>"` each, with the
+hierarchy kept. None of them was laid out, for lack of time and memory in the
+session that added them. The first two to lay out are the level 0 metric
+lanes of mzd_tree and the reduced mzd_llr.
+
+| Unit | Target | Parameters | Cells | Area (um2) | Worst slack (ps) |
+|---|---|---|---|---|---|
+| mzd_llr | `mzd_llr_build` | NumCells 1 KMax 4 NumEngines 1 | 30,825 | 9,435 | 1,193.1 |
+| mzd_prep | `mzd_prep_build` | NumCells 1 | 203,176 | 24,073 | 1,003.2 |
+| mzd_prep | `mzd_prep_recip` | | 9,801 | 1,195 | 965.2 |
+| mzd_order | `mzd_order_build` | NrMax 4 | 205,963 | 26,799 | 1,022.0 |
+| mzd_order | `mzd_order_rank` | | 5,626 | 716 | 1,607.5 |
+| mzd_chol | `mzd_chol_column` | Column 5 | 29,632 | 3,388 | -132.6 |
+| mzd_chol | `mzd_chol_column` | Column 7 | 47,741 | 5,476 | -136.7 |
+| mzd_tree | `mzd_tree_stage_build` | KMax 4 Level 0 | 93,593 | 11,913 | 662.2 |
+| mzd_tree | `mzd_tree_lanes` | Level 0 Slots 1 | 29,921 | 3,989 | 1,767.5 |
+
+A reduced build hardly shrinks mzd_prep, mzd_order or a tree stage, because
+their matrix datapaths are sized by the four layers, not by the cell count,
+Nr or K. The failing path of a mzd_chol column stage runs from its `phase_i`
+input straight to its `update_o` output, which alone is charged the port delay
+on both sides. Its register-to-register slack is 1,827.4 ps. A column stage
+has 92,311 input pins, because its record input holds 13 records, so it cannot
+be laid out as a block of this size.
 
 ### Gate-Level Simulation
 
@@ -298,7 +349,7 @@ yet built or a weakness that a test or a reading found.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record, and no assertion ties the two together.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
-- Layout closed for mzd_csr only. mzd_ingress and mzd_sched, in the default `make pnr` list, were not laid out, and the larger units cannot be laid out on the build machine. `make gatesim` has never run, because synthesis of the `1_4_4_1` build for its netlist was stopped after 93 minutes when the shared machine ran out of memory. The gate-level check from unknown initial values is therefore not done.
+- Layout closed for mzd_csr only. mzd_sched is routed without DRC violations but misses hold at the BC corner by 3.4 ps at one port-to-macro path, because the flow repairs hold at the WC corner only (see Layout). A hold margin for the repair, or a register in front of the context RAM's write data, was not tried. mzd_ingress was stopped before detailed routing for lack of memory, and no reduced build or stage of the larger units was laid out.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
 - A flush completes only after the cell's init message has been taken on the credit port, so a sender that holds ready low keeps the cell FLUSHING for as long as it does. No time-out ends such a flush.
