@@ -89,7 +89,7 @@ which is at least eight tiles per cell after start-up.
 |---|---|---|---|---|
 | Aggregate throughput | 64-QAM, K 16: 1 cell (1,024-beat ring) and 2 cells (512) with tiles of 256, 1 cell (1,024) and 4 cells (256) with tiles of 32 | 0.2500, 0.2500, 0.2500, 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 256-QAM, K 16, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
-| Aggregate throughput | 64-QAM, K 32, 8/16/32/4 corner build (4 engines), the same four cases | 0.2084, 0.2500, 0.2000, 0.2500 vectors/cycle | 0.125 | `make -f dv/tb/tb.mk BUILD=build/tb_8_16_32_4 CORNER=8_16_32_4 TEST=throughput_64qam run` |
+| Aggregate throughput | 64-QAM, K 32, 8/16/32/4 corner build (4 engines), the same four cases | 0.2085, 0.2500, 0.2000, 0.2475 vectors/cycle | 0.125 | `make -f dv/tb/tb.mk BUILD=build/tb_8_16_32_4 CORNER=8_16_32_4 TEST=throughput_64qam run` |
 | Engine idle cycles | every K 16 case above in the default build, per engine, over the measured records | 0 | 0 | `make test-top-throughput_64qam` |
 | Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,096, 2,048, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Fairness, worst count per cell in an 8,192-record window | same, tiles of 32 | 4,117, 2,027, 1,016, 1,032 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
@@ -316,12 +316,39 @@ The testbench checks the following:
 | Control outputs | input TREADY, output TVALID, credit message valid, downstream credit ready, AWREADY, WREADY, BVALID, ARREADY, RVALID and the interrupt known on every cycle from the assertion of reset to the end, and every payload known while its valid is high |
 | Reset window | every ready and valid low during reset and for 3 cycles after its release |
 
-`make gatesim` stops at its first step, because no netlist exists.
-`make synth SYNTH_BUILD=1_4_4_1` was stopped after 93 minutes, still in
-Yosys optimization after technology mapping, when the memory of the shared
-machine was exhausted. Run once in Verilator against the RTL of the same
-build with the macro models, outside any make target, the testbench passes.
-That run is two-state, so its X checks have no effect there.
+`make synth SYNTH_BUILD=1_4_4_1` wrote the netlist after 1 h 43 min of Yosys
+(5.4 GB peak). It holds 1,714,299 cells, most of them in the engine and in
+prep, because the matrix datapaths are sized by the four layers and not by
+the build parameters. The timing step after it was stopped to keep memory for
+a layout run, so the build has no timing report. The netlist was synthesized
+from the RTL before the last changes to the ingress credit port, the DWRR turn
+rules and the flush wait in `mzd_top`.
+
+Icarus took about 10 minutes and 11 GB to compile the netlist into a 1.5 GB
+`tb_gate.vvp`, and `vvp` about 8 minutes and 6.4 GB to load it. The run then
+simulated about 50 to 65 cycles a minute. It was stopped after 5,941 cycles
+and about 90 minutes of simulation, and its buffered output was read while
+it ran. The run shows the following:
+
+- Every control output stayed known from the assertion of reset, and every
+  ready and valid was low in the reset window. No error of the control checks
+  was reported up to cycle 5,941, when the run was stopped.
+- The first output record (cycle 603) carried X in the low 28 bits of its
+  header, which hold the permutation, and in its eight LLRs, so the smoke case
+  fails. No further error was reported up to cycle 5,941, so the records after
+  the first that left by then matched the model.
+- The case had not ended by cycle 5,941, while the RTL runs below end after
+  4,162 to 5,815 cycles, so whether every record leaves the netlist is not
+  known.
+
+The RTL of the same build passes the same testbench in Verilator (compiled
+with `--x-initial unique --x-assign unique` and run with random initial values
+of every register and memory, seeds 1 to 3). The X is therefore most likely
+four-state pessimism: a register or memory word that no reset or write sets,
+whose value real logic masks but an X does not survive. A likely source, not
+confirmed, is a context word that prep leaves unwritten for fewer than four
+layers and that the engine reads and multiplies before masking. The source
+was not traced.
 
 ## Known Issues
 
@@ -329,7 +356,7 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
-- The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2084 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
+- The K = 32 throughput cases run only in the 8/16/32/4 corner build, which no make target of the test list runs. In that build one cell cannot keep four engines busy: the idle monitor puts most idle cycles of the third and fourth engine under output or retirement back-pressure (the cell's job FIFO or output ring), so a single cell reaches 0.2085 vectors/cycle at K 32 against 0.25 for four engines. The K = 32 target of 0.125 is met.
 - The full default build has no synthesis total. In `make synth` the mzd_top, mzd_order and mzd_chol parts finished, but the flat mzd_tree part was stopped by the machine's out-of-memory killer at 5.4 GB during technology mapping, after 41 minutes, while other jobs shared the machine. The last mzd_tree figure is from before its level stages were reduced (1,393,439 cells per engine), and one reduced stage alone is 120,317 cells.
 - The design is large. The K-best tree was about 1.4 million cells per engine before its stages were reduced by about a fifth. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop. The sort network kept in the stage costs 6 % more cells than the sort it replaced.
 - mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Layout was not run, so the margin after placement is not known.
@@ -339,7 +366,7 @@ yet built or a weakness that a test or a reading found.
 - In the stalled-cell case of `top:fairness` the other four cells run at 0.2427 vectors/cycle while the fifth cell is idle, against 0.2505 while it is stalled, because the weight-4 cell ran out of input for a while with the others held by their own output rings. Why the weight-4 cell ran dry was not traced.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
-- `.ci/run` takes about 36 to 38 minutes on a machine of 8 cores, over the half hour it aims at (36 min 28 s for the last whole run on a clean clone). On a clean clone, lint to coverage took 25 minutes, `make formal` 131 s and `make mutants` 9 minutes 42 s, each measured on its own because the formal stage of that run still named the two arbiter files that were merged into one.
+- `.ci/run` takes over the half hour it aims at. The last whole run on a clean clone with an empty HOME passed every stage (31 tests passed and one known failure, coverage 97.7 % of lines and 98.4 % of branches with 55 of 55 cover points, 24 of 24 formal tasks, 33 of 33 mutants killed) in 55 minutes, with `MZD_JOBS=2` and `JOBS=3` in place of the defaults of 4 and 8 to leave memory for a gate-level simulation on the same machine. The run before the formal proofs and the fairness change took 36 min 28 s with the defaults. `make formal` alone took 216 s in that run.
 - No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
@@ -350,6 +377,7 @@ yet built or a weakness that a test or a reading found.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record, and no assertion ties the two together.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
 - Layout closed for mzd_csr only. mzd_sched is routed without DRC violations but misses hold at the BC corner by 3.4 ps at one port-to-macro path, because the flow repairs hold at the WC corner only (see Layout). A hold margin for the repair, or a register in front of the context RAM's write data, was not tried. mzd_ingress was stopped before detailed routing for lack of memory, and no reduced build or stage of the larger units was laid out.
+- `make gatesim` fails. The first output record of the `1_4_4_1` netlist carries X in its permutation and LLRs, while the RTL passes the same testbench with random initial values of every register (see Gate-Level Simulation). The source of the X was not traced. The netlist compiles in about 10 minutes and 11 GB, runs about 50 to 65 cycles a minute, and was synthesized before the last RTL changes. The run was stopped at cycle 5,941 before the case ended.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
 - A flush completes only after the cell's init message has been taken on the credit port, so a sender that holds ready low keeps the cell FLUSHING for as long as it does. No time-out ends such a flush.
