@@ -27,22 +27,17 @@ module mzd_fakeram_model #(
   // promise about its contents then. Each signal is tested on its own,
   // because Icarus 13 returns 1 from $isunknown of a concatenation.
   always @(posedge clk) begin
-    if (ce_in === 1'b1) begin
-      if ($isunknown(we_in) || $isunknown(addr_in)) begin
-        for (int unsigned row = 0; row < Depth; row++) begin
-          mem[row] <= 'x;
-        end
-        rd_out <= #(ReadDelay) 'x;
-      end else if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= #(ReadDelay) mem[addr_in];
-      end
-    end else if (ce_in !== 1'b0) begin
+    if (ce_in !== 1'b0 && (ce_in !== 1'b1 || $isunknown(we_in) || $isunknown(addr_in))) begin
       for (int unsigned row = 0; row < Depth; row++) begin
         mem[row] <= 'x;
       end
       rd_out <= #(ReadDelay) 'x;
+    end else if (ce_in === 1'b1) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= #(ReadDelay) mem[addr_in];
+      end
     end
   end
 
