@@ -115,10 +115,8 @@ pnr_dir     = $(BUILD)/pnr_$(1)$(call param_suffix,$(PNR_PARAMS))
 pnr:
 	@test -z "$(PNR_PARAMS)" -o "$(words $(PNR_TOP))" = 1 || { echo "PNR_PARAMS needs one PNR_TOP"; exit 1; }
 	status=0; \
-	for unit in $(pnr_runs); do \
-	    MZD_PARAMS="$(PNR_PARAMS)" bash syn/pnr.sh $(BUILD)/pnr_$${unit}$(call param_suffix,$(PNR_PARAMS)) \
-	        $$unit $(PNR_ARGS) || status=1; \
-	done; \
+	$(foreach unit,$(pnr_runs),MZD_PARAMS="$(PNR_PARAMS)" bash syn/pnr.sh $(call pnr_dir,$(unit)) \
+	    $(unit) $(PNR_ARGS) || status=1;) \
 	python3 syn/pnr_report.py $(foreach unit,$(pnr_runs),$(call pnr_dir,$(unit)) $(unit)) || status=1; \
 	exit $$status
 
