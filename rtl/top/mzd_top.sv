@@ -411,9 +411,14 @@ module mzd_top
   a_cfg_nr :
   assert property (@(posedge clk_i) Cfg.nr_max >= 1 && Cfg.nr_max <= NrLimit);
 
-  // the first edge of a reset that starts at time zero still sees the power-up state
+  // A reset that is low from time zero gives the flops no reset event, so they
+  // clear only at the first clock edge. The check starts at the second edge.
+  logic past_valid_q;
+  initial past_valid_q = 1'b0;
+  always @(posedge clk_i) past_valid_q <= 1'b1;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_n && $past(
+  assert property (@(posedge clk_i) past_valid_q && !rst_n && $past(
       !rst_n
   ) |-> !in_rsp_o.tready && !out_req_o.tvalid && !credit_req_o.valid && !dcredit_rsp_o.ready);
 
