@@ -23,6 +23,7 @@ SEEDS = {
     "isolation_format": 4010,
     "isolation_pivot": 4011,
     "order_256qam": 4012,
+    "flush_credit_hold": 4013,
 }
 
 FLAG_PRIORS = 1
@@ -458,6 +459,16 @@ def order_256qam(rng):
     return phases, notes
 
 
+def flush_credit_hold(rng):
+    steady = Config(1, 16, 0, 12)
+    flushed = Config(2, 16, 1, 12)
+    phases, tag = runners(rng, [0, 1], [steady, flushed], [256, 37], nr=8, pool_size=16)
+    after, _ = runners(rng, [1], [flushed], [128], nr=8, phase_id=1, tag=tag, pool_size=16)
+    notes = ["cell 0 replays phase 0 through the test, cell 1 is flushed during phase 0 "
+             "and runs phase 1 after it is enabled again"]
+    return phases + after, notes
+
+
 def start_latency(rng):
     q64 = Config(2, 16, 0, 12)
     load, tag = runners(rng, [0], [q64], [256], nr=8, pool_size=32)
@@ -479,6 +490,7 @@ CASES = {
     "isolation_format": isolation_format,
     "isolation_pivot": isolation_pivot,
     "order_256qam": order_256qam,
+    "flush_credit_hold": flush_credit_hold,
 }
 
 

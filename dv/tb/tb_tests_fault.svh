@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_tests_fault.svh : fault cost and ordering tolerance tests
+// tb_tests_fault.svh : fault cost, ordering and held credit tests
 // =============================================================================
 
   localparam real         CostLimit = 0.02;
@@ -299,12 +299,246 @@
   endtask
 
   // ===========================================================================
+  // flush_credit_hold
+  // ===========================================================================
+
+  localparam int unsigned HoldRepeats    = 6;
+  localparam int unsigned HoldStallPct   = 10;
+  localparam int unsigned HoldStretch    = 3000;
+  localparam int unsigned HoldFlushLimit = 20000;
+  localparam int unsigned HoldReturnWait = 4000;
+  localparam int unsigned HoldRingBase   = 256;
+  localparam int unsigned HoldRingFirst  = 256;
+  localparam int unsigned HoldRingHeld   = 200;
+  localparam int unsigned HoldRingLast   = 120;
+
+  // credit port log
+  bit              credit_check = 1'b0;
+  bit              credit_waiting = 1'b0;
+  mzd_credit_req_t credit_offered;
+  bit              credit_watch   [NumDest];
+  int              credit_ring    [NumDest];
+  longint unsigned init_cycle     [NumDest];
+  int              init_beats     [NumDest];
+
+  // waiting messages held unchanged, init messages logged
+  always @(posedge clk) begin
+    if (rst_n && credit_check) begin
+      if (credit_waiting && (!credit_req.valid || credit_req != credit_offered)) begin
+        fail($sformatf("credit message of cell %0d (%0d beats, init %0d) changed while waiting",
+                       credit_offered.cell_id, credit_offered.beats, credit_offered.init));
+      end
+      if (credit_req.valid && credit_rsp.ready && credit_req.init) begin
+        init_cycle[credit_req.cell_id] <= cycle;
+        init_beats[credit_req.cell_id] <= int'(credit_req.beats);
+      end
+    end
+    credit_waiting <= rst_n && credit_req.valid && !credit_rsp.ready;
+    credit_offered <= credit_req;
+  end
+
+  // The sender's count is the init beats plus the returned beats minus the
+  // beats sent, so it never exceeds the ring unless beats come back twice.
+  always @(negedge clk) begin
+    for (int c = 0; c < NumDest; c++) begin
+      if (credit_watch[c] && u_src.credits[c] > credit_ring[c]) begin
+        fail($sformatf("cell %0d: sender holds %0d credits for a ring of %0d beats", c,
+                       u_src.credits[c], credit_ring[c]));
+        credit_watch[c] = 1'b0;
+      end
+    end
+  end
+
+  task automatic credit_hold(output longint unsigned from);
+    u_src.credit_stall_pct = 100;
+    while (credit_rsp.ready) @(posedge clk);
+    from = cycle;
+  endtask
+
+  task automatic credit_release(output longint unsigned from);
+    u_src.credit_stall_pct = 0;
+    while (!credit_rsp.ready) @(posedge clk);
+    from = cycle;
+    u_src.credit_stall_pct = HoldStallPct;
+  endtask
+
+  // every freed beat returned
+  task automatic expect_credits_back(input int cell_id);
+    longint unsigned limit;
+    limit = cycle + HoldReturnWait;
+    while (u_src.credits[cell_id] != credit_ring[cell_id] && cycle < limit) @(posedge clk);
+    if (u_src.credits[cell_id] != credit_ring[cell_id]) begin
+      fail($sformatf("cell %0d: sender holds %0d credits after its traffic, ring of %0d beats",
+                     cell_id, u_src.credits[cell_id], credit_ring[cell_id]));
+    end
+  endtask
+
+  task automatic read_state_until(input int cell_id, input mzd_cell_state_e state,
+                                  input longint unsigned limit, output logic [31:0] data);
+    do begin
+      u_axil.idle(4);
+      reg_read(cell_reg(cell_id, CellState), data);
+    end while (data[1:0] != state && cycle < limit);
+  endtask
+
+  task automatic test_flush_credit_hold();
+    phase_t steady;
+    phase_t first;
+    phase_t after;
+    int number;
+    int served;
+    int inits;
+    int polls;
+    longint unsigned hold_from;
+    longint unsigned release_from;
+    longint unsigned disabled_seen;
+    longint unsigned stretch_end;
+    logic [31:0] data;
+
+    read_phases();
+    steady = find_phase(0, 0);
+    first = find_phase(1, 0);
+    after = find_phase(1, 1);
+    u_src.gap_pct = 10;
+    u_src.credit_stall_pct = HoldStallPct;
+    u_sink.ready_pct = 85;
+    u_sink.grant_gap_pct = 20;
+    for (int c = 0; c < NumDest; c++) begin
+      credit_watch[c] = 1'b0;
+      init_cycle[c] = 0;
+      init_beats[c] = 0;
+    end
+    credit_check = 1'b1;
+    program_cell(0, steady, 1, 0, HoldRingFirst, 0, 256);
+    program_cell(1, first, 1, HoldRingBase, HoldRingFirst, 256, 256);
+    for (int c = 0; c < 2; c++) begin
+      load_dcredit(c, 64);
+      enable_cell(c);
+      credit_ring[c] = HoldRingFirst;
+      credit_watch[c] = 1'b1;
+      u_sink.auto_return[c] = 1'b1;
+    end
+
+    fork
+      begin
+        feed(0, steady, HoldRepeats);
+        score_all(1 << 0);
+      end
+      begin
+        // first flush inside the hold, cell 1 in the middle of a tile
+        feed(1, first, 1);
+        wait_records(1, 120);
+        credit_hold(hold_from);
+        if (u_src.backlog(0) == 0) fail("cell 0 had no input left when the hold started");
+        credit_watch[1] = 1'b0;
+        u_src.hold_for_init(1);
+        reg_write(cell_reg(1, CellCtrl), 32'h2);
+        read_state_until(1, CellDisabled, hold_from + HoldFlushLimit, data);
+        if (data[1:0] != CellDisabled || credit_rsp.ready) begin
+          fail($sformatf("cell 1 in state %0d %0d cycles into the hold, init message long taken",
+                         data[1:0], cycle - hold_from));
+          finish_test();
+        end
+        number = 0;
+        score_prefix(1, number);
+        served = number;
+        clear_expected(1);
+        $display("cell 1: %0d records, flushed by cycle %0d with ready low from cycle %0d", number,
+                 cycle, hold_from);
+
+        // second flush with the init message waiting
+        reg_write(cell_reg(1, CellInRing), 32'(HoldRingBase) | (32'(HoldRingHeld) << 16));
+        inits = u_src.init_count[1];
+        reg_write(cell_reg(1, CellCtrl), 32'h1);
+        reg_expect(cell_reg(1, CellState), 32'(CellActive), "STATE after an enable with ready low");
+        reg_write(cell_reg(1, CellCtrl), 32'h2);
+        stretch_end = cycle + HoldStretch;
+        polls = 0;
+        while (cycle < stretch_end) begin
+          reg_read(cell_reg(1, CellState), data);
+          polls++;
+          if (data[1:0] != CellFlushing) begin
+            fail($sformatf("cell 1 in state %0d at cycle %0d, its init message not taken",
+                           data[1:0], cycle));
+          end
+          u_axil.idle(20);
+        end
+        reg_expect(cell_reg(1, CellCtrl), 32'h2, "CTRL while the flush waits for the init message");
+        reg_expect(cell_reg(0, CellState), 32'(CellActive), "STATE of cell 0 in the hold");
+        if (u_src.init_count[1] != inits) fail("init message of cell 1 taken while ready was low");
+        if (!credit_req.valid) fail("no credit message on the port while an init message waits");
+        if (credit_rsp.ready) fail("credit ready rose before the release");
+        $display("cell 1: STATE read FLUSHING %0d times from cycle %0d to %0d", polls,
+                 stretch_end - HoldStretch, cycle);
+
+        // release, then the init message and the end of the flush
+        credit_release(release_from);
+        read_state_until(1, CellDisabled, release_from + HoldFlushLimit, data);
+        disabled_seen = cycle;
+        if (data[1:0] != CellDisabled) begin
+          fail($sformatf("cell 1 in state %0d %0d cycles after the release", data[1:0],
+                         cycle - release_from));
+          finish_test();
+        end
+        if (u_src.init_count[1] != inits + 1) begin
+          fail($sformatf("cell 1: %0d init messages taken over the held flush",
+                         u_src.init_count[1] - inits));
+        end else begin
+          if (init_beats[1] != HoldRingHeld) begin
+            fail($sformatf("cell 1: held init message of %0d beats, ring of %0d", init_beats[1],
+                           HoldRingHeld));
+          end
+          if (init_cycle[1] < release_from || init_cycle[1] >= disabled_seen) begin
+            fail($sformatf("cell 1: init message taken at cycle %0d, ready back at %0d, %s %0d",
+                           init_cycle[1], release_from, "DISABLED read at", disabled_seen));
+          end
+        end
+        $display("cell 1: ready back at cycle %0d, init message taken at %0d, DISABLED read at %0d",
+                 release_from, init_cycle[1], disabled_seen);
+        if (u_sink.rec_q[1].size() != 0) fail("cell 1: records from an enable with no input");
+
+        // The sender counts nothing of the cell from the end of the flush to
+        // the init message of the next enable.
+        u_src.hold_for_init(1);
+
+        // a clean tile after the next enable
+        reg_write(cell_reg(1, CellInRing), 32'(HoldRingBase) | (32'(HoldRingLast) << 16));
+        enable_cell(1);
+        if (init_beats[1] != HoldRingLast) begin
+          fail($sformatf("cell 1: init message of %0d beats after the last enable, ring of %0d",
+                         init_beats[1], HoldRingLast));
+        end
+        credit_ring[1] = HoldRingLast;
+        credit_watch[1] = 1'b1;
+        feed(1, after, 1);
+        score_all(1 << 1);
+        served += after.records;
+        if (u_src.backlog(0) == 0) $display("cell 0 input ran out before the last tile of cell 1");
+        expect_credits_back(1);
+      end
+    join
+    expect_credits_back(0);
+
+    u_axil.idle(50);
+    for (int c = 0; c < 2; c++) begin
+      if (u_sink.rec_q[c].size() != 0) fail($sformatf("cell %0d: extra records", c));
+      expect_status(c, 32'h0, "STATUS");
+      reg_expect(cell_reg(c, CellErrors), 32'h0, "ERRORS");
+      reg_expect(cell_reg(c, CellState), 32'(CellActive), "STATE at the end");
+    end
+    reg_expect(cell_reg(0, CellServed), 32'(HoldRepeats * steady.records), "SERVED");
+    reg_expect(cell_reg(1, CellServed), 32'(served), "SERVED");
+    reg_expect(RegGlobalStatus, 32'h0, "GLOBAL_STATUS");
+    credit_check = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
   function automatic bit fault_test(input string name);
     case (name)
-      "isolation_format", "isolation_pivot", "order_256qam": return 1'b1;
+      "isolation_format", "isolation_pivot", "order_256qam", "flush_credit_hold": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -321,6 +555,7 @@
       "isolation_format": test_isolation_format();
       "isolation_pivot": test_isolation_pivot();
       "order_256qam": test_order_256qam();
+      "flush_credit_hold": test_flush_credit_hold();
       default: fail({"unknown test ", name});
     endcase
   endtask

@@ -611,7 +611,8 @@ module tb_top;
       test_smoke_qpsk();
       "worked_example": test_worked_example();
       "accuracy_qpsk", "accuracy_16qam", "accuracy_64qam": test_accuracy();
-      "isolation_format", "isolation_pivot", "order_256qam": run_fault_test(test_name);
+      "isolation_format", "isolation_pivot", "order_256qam", "flush_credit_hold":
+      run_fault_test(test_name);
       "cover_points": test_cover_points();
       default: run_multi_test(test_name);
     endcase
