@@ -738,6 +738,20 @@ with the init message still on the port, and the bound checker stops the run
 (``a_init_msg_size``) when the stale init message of 50 beats meets the
 resized ring of 40.
 
+At the top level, ``top:flush_credit_hold`` holds credit ready low across two
+flushes of cell 1 while cell 0 keeps its traffic. The first flush comes in the
+middle of a tile, long after the cell's init message was taken, and completes
+while ready is still low. Cell 1 is then enabled with a ring of 200 beats and
+flushed again, and ``STATE`` is read as FLUSHING for 3,000 cycles. Once ready
+rises, the init message of 200 beats is taken and the cell reads DISABLED. After
+the next enable, the init message carries the new ring of 120 beats, a tile of
+128 vectors matches the model, the sender's credit count never exceeds the
+ring and returns to it when the tile is done, and neither cell has a STATUS or
+ERRORS bit set. On seed 1 ready rose at cycle 4,986, the init message was
+taken at 4,987 and the next ``STATE`` read returned DISABLED at 4,996
+(``make test-top-flush_credit_hold``). The test has not been run against RTL
+in which the flush does not wait for the init message.
+
 4.1 Fault checks
 ----------------
 
