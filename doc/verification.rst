@@ -749,8 +749,9 @@ the next enable, the init message carries the new ring of 120 beats, a tile of
 ring and returns to it when the tile is done, and neither cell has a STATUS or
 ERRORS bit set. On seed 1 ready rose at cycle 4,986, the init message was
 taken at 4,987 and the next ``STATE`` read returned DISABLED at 4,996
-(``make test-top-flush_credit_hold``). The test has not been run against RTL
-in which the flush does not wait for the init message.
+(``make test-top-flush_credit_hold``). On a copy of the RTL in which the flush
+no longer waits for the init message (the scheduler's flush hold driven by prep
+alone), the test stops on the ingress assertion ``a_init_not_cancelled``.
 
 4.1 Fault checks
 ----------------
