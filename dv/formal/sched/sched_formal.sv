@@ -7,33 +7,33 @@ module sched_formal
 #(
     parameter int unsigned NumEngines = 1
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input mzd_cell_cfg_t  [1:0]                   cell_cfg_i,
-    input logic           [1:0]                   ctl_enable_i,
-    input logic           [1:0]                   ctl_disable_i,
-    input logic           [1:0]                   ctl_flush_i,
-    input logic           [1:0]                   ev_fault_i,
-    input logic           [1:0]                   vec_arrive_i,
-    input logic           [1:0]                   in_stalled_i,
-    input logic           [NumEngines-1:0]        rd_req_ready_i,
-    input logic           [NumEngines-1:0]        rd_done_i,
-    input logic                                   slot_take_valid_i,
-    input logic           [CellW-1:0]             slot_take_cell_i,
-    input logic                                   ctx_wr_valid_i,
-    input logic           [CellW-1:0]             ctx_wr_cell_i,
-    input logic           [CtxWordIdxW-1:0]       ctx_wr_word_i,
-    input logic           [CtxWordW-1:0]          ctx_wr_data_i,
-    input logic                                   ctx_done_valid_i,
-    input logic           [CellW-1:0]             ctx_done_cell_i,
-    input mzd_tile_meta_t                         ctx_done_meta_i,
-    input logic           [NumEngines-1:0]        job_ready_i,
-    input logic           [NumEngines-1:0]        ctx_ready_i,
-    input logic           [NumEngines-1:0]        job_done_i,
-    input logic                                   out_free_valid_i,
-    input logic           [CellW-1:0]             out_free_cell_i,
-    input logic           [OutAddrW:0]            out_free_beats_i,
-    input logic                                   pick_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input mzd_cell_cfg_t  [            1:0] cell_cfg_i,
+    input logic           [            1:0] ctl_enable_i,
+    input logic           [            1:0] ctl_disable_i,
+    input logic           [            1:0] ctl_flush_i,
+    input logic           [            1:0] ev_fault_i,
+    input logic           [            1:0] vec_arrive_i,
+    input logic           [            1:0] in_stalled_i,
+    input logic           [ NumEngines-1:0] rd_req_ready_i,
+    input logic           [ NumEngines-1:0] rd_done_i,
+    input logic                             slot_take_valid_i,
+    input logic           [      CellW-1:0] slot_take_cell_i,
+    input logic                             ctx_wr_valid_i,
+    input logic           [      CellW-1:0] ctx_wr_cell_i,
+    input logic           [CtxWordIdxW-1:0] ctx_wr_word_i,
+    input logic           [   CtxWordW-1:0] ctx_wr_data_i,
+    input logic                             ctx_done_valid_i,
+    input logic           [      CellW-1:0] ctx_done_cell_i,
+    input mzd_tile_meta_t                   ctx_done_meta_i,
+    input logic           [ NumEngines-1:0] job_ready_i,
+    input logic           [ NumEngines-1:0] ctx_ready_i,
+    input logic           [ NumEngines-1:0] job_done_i,
+    input logic                             out_free_valid_i,
+    input logic           [      CellW-1:0] out_free_cell_i,
+    input logic           [     OutAddrW:0] out_free_beats_i,
+    input logic                             pick_i
 );
 
   localparam mzd_cfg_t Cfg = '{num_cells: 2, nr_max: 4, k_max: 4, num_engines: NumEngines};
@@ -75,54 +75,54 @@ module sched_formal
   mzd_sched #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cell_cfg_i      (cell_cfg_i),
-      .ctl_enable_i    (ctl_enable_i),
-      .ctl_disable_i   (ctl_disable_i),
-      .ctl_flush_i     (ctl_flush_i),
-      .cell_state_o    (cell_state),
-      .cell_accept_o   (cell_accept),
-      .cell_enabled_o  (cell_enabled),
-      .cell_init_o     (cell_init),
-      .cell_clear_o    (cell_clear),
-      .ev_fault_i      (ev_fault_i),
-      .vec_count_i     (vec_count_q),
-      .in_stalled_i    (in_stalled_i),
-      .release_valid_o (release_valid),
-      .release_cell_o  (release_cell),
-      .release_beats_o (release_beats),
-      .rd_req_valid_o  (rd_req_valid),
-      .rd_req_o        (rd_req),
-      .rd_req_ready_i  (rd_req_ready_i),
-      .rd_done_i       (rd_done_i),
-      .slot_free_o     (slot_free),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cell_cfg_i       (cell_cfg_i),
+      .ctl_enable_i     (ctl_enable_i),
+      .ctl_disable_i    (ctl_disable_i),
+      .ctl_flush_i      (ctl_flush_i),
+      .cell_state_o     (cell_state),
+      .cell_accept_o    (cell_accept),
+      .cell_enabled_o   (cell_enabled),
+      .cell_init_o      (cell_init),
+      .cell_clear_o     (cell_clear),
+      .ev_fault_i       (ev_fault_i),
+      .vec_count_i      (vec_count_q),
+      .in_stalled_i     (in_stalled_i),
+      .release_valid_o  (release_valid),
+      .release_cell_o   (release_cell),
+      .release_beats_o  (release_beats),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_o         (rd_req),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_done_i        (rd_done_i),
+      .slot_free_o      (slot_free),
       .slot_take_valid_i(slot_take_valid_i),
-      .slot_take_cell_i(slot_take_cell_i),
-      .ctx_wr_valid_i  (ctx_wr_valid_i),
-      .ctx_wr_cell_i   (ctx_wr_cell_i),
-      .ctx_wr_word_i   (ctx_wr_word_i),
-      .ctx_wr_data_i   (ctx_wr_data_i),
-      .ctx_wr_ready_o  (ctx_wr_ready),
-      .ctx_done_valid_i(ctx_done_valid_i),
-      .ctx_done_cell_i (ctx_done_cell_i),
-      .ctx_done_meta_i (ctx_done_meta_i),
-      .prep_busy_i     (prep_busy),
-      .job_valid_o     (job_valid),
-      .job_o           (job),
-      .job_ready_i     (job_ready_i),
-      .ctx_valid_o     (ctx_valid),
-      .ctx_o           (ctx),
-      .ctx_ready_i     (ctx_ready_i),
-      .job_done_i      (job_done_i),
-      .commit_valid_o  (commit_valid),
-      .commit_cell_o   (commit_cell),
-      .commit_beats_o  (commit_beats),
-      .out_free_valid_i(out_free_valid_i),
-      .out_free_cell_i (out_free_cell_i),
-      .out_free_beats_i(out_free_beats_i),
-      .drain_busy_i    ('0),
-      .out_flush_o     (out_flush)
+      .slot_take_cell_i (slot_take_cell_i),
+      .ctx_wr_valid_i   (ctx_wr_valid_i),
+      .ctx_wr_cell_i    (ctx_wr_cell_i),
+      .ctx_wr_word_i    (ctx_wr_word_i),
+      .ctx_wr_data_i    (ctx_wr_data_i),
+      .ctx_wr_ready_o   (ctx_wr_ready),
+      .ctx_done_valid_i (ctx_done_valid_i),
+      .ctx_done_cell_i  (ctx_done_cell_i),
+      .ctx_done_meta_i  (ctx_done_meta_i),
+      .prep_busy_i      (prep_busy),
+      .job_valid_o      (job_valid),
+      .job_o            (job),
+      .job_ready_i      (job_ready_i),
+      .ctx_valid_o      (ctx_valid),
+      .ctx_o            (ctx),
+      .ctx_ready_i      (ctx_ready_i),
+      .job_done_i       (job_done_i),
+      .commit_valid_o   (commit_valid),
+      .commit_cell_o    (commit_cell),
+      .commit_beats_o   (commit_beats),
+      .out_free_valid_i (out_free_valid_i),
+      .out_free_cell_i  (out_free_cell_i),
+      .out_free_beats_i (out_free_beats_i),
+      .drain_busy_i     ('0),
+      .out_flush_o      (out_flush)
   );
 
   // ===========================================================================
@@ -139,10 +139,10 @@ module sched_formal
   assign live = rst_ni && started_q;
 
   // these registers have no reset, so each holds one free value for the run
-  logic [  CellW-1:0]                 tracked_cell_q;
-  logic [ NumCells-1:0][TileVecW-1:0] tile_count_q;
-  logic [ NumCells-1:0][         3:0] hdr_beats_q;
-  logic [   NumCells-1:0][RingSizeW-1:0] out_size_q;
+  logic [   CellW-1:0]                tracked_cell_q;
+  logic [NumCells-1:0][ TileVecW-1:0] tile_count_q;
+  logic [NumCells-1:0][          3:0] hdr_beats_q;
+  logic [NumCells-1:0][RingSizeW-1:0] out_size_q;
 
   always_ff @(posedge clk_i) begin
     tracked_cell_q <= tracked_cell_q;
@@ -193,7 +193,7 @@ module sched_formal
   // ===========================================================================
 
   logic [NumCells-1:0]              epoch_q;
-  logic [NumCells-1:0][2:0]         reserved_q;
+  logic [NumCells-1:0][        2:0] reserved_q;
   logic [NumCells-1:0][TileNoW-1:0] fill_tile_q;
   logic [NumCells-1:0]              tracked_word_written_q;
   logic [NumCells-1:0]              take;
@@ -247,15 +247,15 @@ module sched_formal
   // Engine model
   // ===========================================================================
 
-  logic [NumEngines-1:0]       job_fire;
-  logic [NumEngines-1:0]       rd_fire;
-  logic [NumEngines-1:0]       word_fire;
-  logic [NumEngines-1:0]       stream_end;
-  logic [NumEngines-1:0][3:0]  reads_open_q;
-  logic [NumEngines-1:0][3:0]  jobs_open_q;
-  logic [NumEngines-1:0][3:0]  reads_done_open_q;
-  logic [NumEngines-1:0][3:0]  streams_done_open_q;
-  logic [NumEngines-1:0][3:0]  records_open_q;
+  logic [NumEngines-1:0]      job_fire;
+  logic [NumEngines-1:0]      rd_fire;
+  logic [NumEngines-1:0]      word_fire;
+  logic [NumEngines-1:0]      stream_end;
+  logic [NumEngines-1:0][3:0] reads_open_q;
+  logic [NumEngines-1:0][3:0] jobs_open_q;
+  logic [NumEngines-1:0][3:0] reads_done_open_q;
+  logic [NumEngines-1:0][3:0] streams_done_open_q;
+  logic [NumEngines-1:0][3:0] records_open_q;
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
@@ -383,7 +383,7 @@ module sched_formal
   // Issue order and tile coverage per cell
   // ===========================================================================
 
-  logic [NumCells-1:0][TileNoW-1:0]  issue_tile_q;
+  logic [NumCells-1:0][ TileNoW-1:0] issue_tile_q;
   logic [NumCells-1:0][TileVecW-1:0] issue_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -423,7 +423,7 @@ module sched_formal
   } stream_t;
 
   stream_t [NumEngines-1:0][StreamDepth-1:0] streams_q;
-  logic    [NumEngines-1:0][ StreamIdxW:0]   stream_count_q;
+  logic    [NumEngines-1:0][   StreamIdxW:0] stream_count_q;
   logic    [NumEngines-1:0][CtxWordIdxW-1:0] next_word_q;
   stream_t [NumEngines-1:0]                  stream_head;
 
@@ -468,26 +468,26 @@ module sched_formal
   // Tracked job of one cell
   // ===========================================================================
 
-  logic [3:0]           issued_open_q;
-  logic [3:0]           uncommitted_q;
-  logic                 tracking_q;
-  logic                 released_q;
-  logic                 read_seen_q;
-  logic                 records_seen_q;
-  logic [3:0]           release_ahead_q;
-  logic [3:0]           commit_ahead_q;
-  logic [3:0]           read_ahead_q;
-  logic [3:0]           records_ahead_q;
-  logic [EngineW-1:0]   tracked_engine_q;
-  logic [InAddrW:0]     expect_release_q;
-  logic [OutAddrW:0]    expect_records_q;
+  logic [        3:0] issued_open_q;
+  logic [        3:0] uncommitted_q;
+  logic               tracking_q;
+  logic               released_q;
+  logic               read_seen_q;
+  logic               records_seen_q;
+  logic [        3:0] release_ahead_q;
+  logic [        3:0] commit_ahead_q;
+  logic [        3:0] read_ahead_q;
+  logic [        3:0] records_ahead_q;
+  logic [EngineW-1:0] tracked_engine_q;
+  logic [  InAddrW:0] expect_release_q;
+  logic [ OutAddrW:0] expect_records_q;
 
-  logic                 tracked_rd;
-  logic [EngineW-1:0]   tracked_rd_engine;
-  logic [InAddrW:0]     rd_release;
-  logic [OutAddrW:0]    rd_records;
-  logic                 tracked_release;
-  logic                 tracked_commit;
+  logic               tracked_rd;
+  logic [EngineW-1:0] tracked_rd_engine;
+  logic [  InAddrW:0] rd_release;
+  logic [ OutAddrW:0] rd_records;
+  logic               tracked_release;
+  logic               tracked_commit;
 
   always_comb begin
     tracked_rd        = 1'b0;
@@ -496,12 +496,12 @@ module sched_formal
     rd_records        = '0;
     for (int e = 0; e < NumEngines; e++) begin
       if (rd_fire[e] && rd_req[e].cell_id == tracked_cell_q) begin
-        tracked_rd        = 1'b1;
+        tracked_rd = 1'b1;
         tracked_rd_engine = EngineW'(e);
         rd_release        = (InAddrW + 1)'(rd_req[e].beats)
                           + ((job[e].first_index == '0) ? (InAddrW + 1)'(hdr_beats_q[tracked_cell_q[0]]) : '0);
-        rd_records        = (OutAddrW + 1)'(job[e].vectors)
-                          * (OutAddrW + 1)'(mzd_rec_beats(job[e].nt_m1, job[e].bits_axis_m1));
+        rd_records = (OutAddrW + 1)'(job[e].vectors) *
+            (OutAddrW + 1)'(mzd_rec_beats(job[e].nt_m1, job[e].bits_axis_m1));
       end
     end
     tracked_release = release_valid && release_cell == tracked_cell_q;
@@ -524,9 +524,9 @@ module sched_formal
       expect_release_q <= '0;
       expect_records_q <= '0;
     end else if (cell_restart[tracked_cell_q[0]]) begin
-      issued_open_q  <= '0;
-      uncommitted_q  <= '0;
-      tracking_q     <= 1'b0;
+      issued_open_q <= '0;
+      uncommitted_q <= '0;
+      tracking_q    <= 1'b0;
     end else begin
       issued_open_q <= issued_open_q + 4'(tracked_rd) - 4'(tracked_release);
       uncommitted_q <= uncommitted_q + 4'(tracked_rd) - 4'(tracked_commit);
@@ -585,10 +585,12 @@ module sched_formal
     always_comb begin
       if (live && job_fire[e]) begin
         a_job_cell : assert (job[e].cell_id < CellW'(NumCells));
-        a_job_tile : assert (job[e].tag == TagW'({job[e].cell_id, epoch_q[job[e].cell_id[0]],
+        a_job_tile :
+        assert (job[e].tag == TagW'({job[e].cell_id, epoch_q[job[e].cell_id[0]],
                                                    issue_tile_q[job[e].cell_id[0]]}));
         a_job_index : assert (TileVecW'(job[e].first_index) == issue_index_q[job[e].cell_id[0]]);
-        a_job_size : assert (job[e].vectors != '0 && TileVecW'(job[e].first_index)
+        a_job_size :
+        assert (job[e].vectors != '0 && TileVecW'(job[e].first_index)
             + TileVecW'(job[e].vectors) <= tile_count_q[job[e].cell_id[0]]);
       end
       if (live && rd_fire[e]) begin
@@ -608,7 +610,8 @@ module sched_formal
       if (live && word_fire[e]
           && {stream_head[e].cell_id[0], stream_head[e].tile[1:0], ctx[e].word} == tracked_addr)
       begin
-        a_word_data : assert (ctx[e].data[TagBits-1:0]
+        a_word_data :
+        assert (ctx[e].data[TagBits-1:0]
             == {stream_head[e].cell_id, stream_head[e].epoch, stream_head[e].tile, ctx[e].word});
       end
     end
@@ -639,8 +642,8 @@ module sched_formal
     // the slot being filled is not the one still issuing
     if (live && write_fire && write_keep[ctx_wr_cell_i[0]]
         && issue_tile_q[ctx_wr_cell_i[0]] != fill_tile_q[ctx_wr_cell_i[0]]) begin
-      a_slot_not_pending : assert (issue_tile_q[ctx_wr_cell_i[0]][1:0]
-                                   != fill_tile_q[ctx_wr_cell_i[0]][1:0]);
+      a_slot_not_pending :
+      assert (issue_tile_q[ctx_wr_cell_i[0]][1:0] != fill_tile_q[ctx_wr_cell_i[0]][1:0]);
     end
   end
 
