@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang mzd_pkg.sv mzd_fifo.sv mzd_rr_arb.sv mzd_sched_retire.sv sched_retire_formal.sv --top sched_retire_formal
+read_slang mzd_pkg.sv mzd_fifo.sv mzd_rr_arb.sv mzd_sched_retire.sv formal_live.sv formal_engine_model.sv formal_tracked_job.sv sched_retire_formal.sv --top sched_retire_formal
 prep -top sched_retire_formal
 setundef -undriven -anyseq
 
@@ -26,4 +26,7 @@ rtl/pkg/mzd_pkg.sv
 rtl/common/mzd_fifo.sv
 rtl/common/mzd_rr_arb.sv
 rtl/sched/mzd_sched_retire.sv
+dv/formal/common/formal_live.sv
+dv/formal/common/formal_engine_model.sv
+dv/formal/common/formal_tracked_job.sv
 dv/formal/sched_retire/sched_retire_formal.sv

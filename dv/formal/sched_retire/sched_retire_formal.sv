@@ -66,14 +66,13 @@ module sched_retire_formal
   // Reset and free constants
   // ===========================================================================
 
-  logic started_q = 1'b0;
   logic live;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign live = rst_ni && started_q;
+  formal_live u_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .live_o(live)
+  );
 
   // no reset, so the solver picks the tracked cell
   logic [CellW-1:0] tracked_cell_q;
@@ -97,31 +96,30 @@ module sched_retire_formal
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reads_open_q      <= '0;
-      records_open_q    <= '0;
-      reads_done_open_q <= '0;
-    end else begin
-      for (int e = 0; e < NumEngines; e++) begin
-        reads_open_q[e]      <= reads_open_q[e] + 4'(dispatch_to[e]) - 4'(rd_done_i[e]);
-        records_open_q[e]    <= records_open_q[e] + 4'(dispatch_to[e]) - 4'(job_done_i[e]);
-        reads_done_open_q[e] <= reads_done_open_q[e] + 4'(rd_done_i[e]) - 4'(job_done_i[e]);
-      end
-    end
-  end
+  formal_engine_model #(
+      .NumEngines(NumEngines)
+  ) u_engines (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .read_start_i        (dispatch_to),
+      .read_done_i         (rd_done_i),
+      .job_start_i         ('0),
+      .stream_read_i       ('0),
+      .stream_taken_i      ('0),
+      .job_done_i          (job_done_i),
+      .reads_open_o        (reads_open_q),
+      .records_open_o      (records_open_q),
+      .reads_done_open_o   (reads_done_open_q),
+      .jobs_open_o         (),
+      .streams_taken_open_o(),
+      .streams_read_open_o ()
+  );
 
   // ===========================================================================
   // Input assumptions
   // ===========================================================================
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-
     // dispatch checks the cell's job FIFO and the engine's references
     if (dispatch_valid_i) begin
       assume (dispatch_cell_i < CellW'(NumCells));
@@ -156,6 +154,7 @@ module sched_retire_formal
   logic              tracked_release;
   logic              tracked_commit;
   logic              tracked_reset;
+  logic              tracked_picked;
 
   logic [       3:0] unreleased_q;
   logic [       3:0] uncommitted_q;
@@ -178,77 +177,52 @@ module sched_retire_formal
   assign tracked_commit   = commit_valid && commit_cell == tracked_cell_q;
   assign tracked_reset    = tracked_cell_q < CellW'(NumCells) && cell_reset_i[tracked_cell_q[0]];
 
+  formal_tracked_job #(
+      .NumEngines(NumEngines),
+      .EngineIdxW(1)
+  ) u_tracked (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .restart_i       (tracked_reset),
+      .start_i         (tracked_dispatch),
+      .pick_i          (pick_i),
+      .start_engine_i  (dispatch_engine_i),
+      .start_release_i (dispatch_release_i),
+      .start_records_i (dispatch_rec_i),
+      .release_i       (tracked_release),
+      .commit_i        (tracked_commit),
+      .read_done_i     (rd_done_i),
+      .job_done_i      (job_done_i),
+      .reads_open_i    (reads_open_q),
+      .records_open_i  (records_open_q),
+      .picked_o        (tracked_picked),
+      .unreleased_o    (unreleased_q),
+      .uncommitted_o   (uncommitted_q),
+      .tracking_o      (tracking_q),
+      .released_o      (released_q),
+      .read_seen_o     (read_seen_q),
+      .records_seen_o  (records_seen_q),
+      .release_ahead_o (release_ahead_q),
+      .commit_ahead_o  (commit_ahead_q),
+      .read_ahead_o    (read_ahead_q),
+      .records_ahead_o (records_ahead_q),
+      .engine_o        (tracked_engine_q),
+      .expect_release_o(expect_release_q),
+      .expect_records_o(expect_records_q)
+  );
+
+  // commits of the cell, and the reference place of the tracked job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unreleased_q     <= '0;
-      uncommitted_q    <= '0;
-      commits_q        <= '0;
-      tracking_q       <= 1'b0;
-      released_q       <= 1'b0;
-      read_seen_q      <= 1'b0;
-      records_seen_q   <= 1'b0;
-      release_ahead_q  <= '0;
-      commit_ahead_q   <= '0;
-      read_ahead_q     <= '0;
-      records_ahead_q  <= '0;
-      tracked_engine_q <= 1'b0;
-      tracked_pos_q    <= '0;
-      expect_release_q <= '0;
-      expect_records_q <= '0;
-    end else if (tracked_reset) begin
-      unreleased_q  <= '0;
-      uncommitted_q <= '0;
-      tracking_q    <= 1'b0;
-    end else begin
-      unreleased_q  <= unreleased_q + 4'(tracked_dispatch) - 4'(tracked_release);
-      uncommitted_q <= uncommitted_q + 4'(tracked_dispatch) - 4'(tracked_commit);
+      commits_q     <= '0;
+      tracked_pos_q <= '0;
+    end else if (!tracked_reset) begin
       if (tracked_commit && commits_q != 4'hf) begin
         commits_q <= commits_q + 1'b1;
       end
-
-      if (tracking_q) begin
-        if (tracked_release) begin
-          if (release_ahead_q == '0) begin
-            released_q <= 1'b1;
-          end else begin
-            release_ahead_q <= release_ahead_q - 1'b1;
-          end
-        end
-        if (tracked_commit) begin
-          if (commit_ahead_q == '0) begin
-            tracking_q <= 1'b0;
-          end else begin
-            commit_ahead_q <= commit_ahead_q - 1'b1;
-          end
-        end
-        if (rd_done_i[tracked_engine_q]) begin
-          if (read_ahead_q == '0) begin
-            read_seen_q <= 1'b1;
-          end else begin
-            read_ahead_q <= read_ahead_q - 1'b1;
-          end
-        end
-        if (job_done_i[tracked_engine_q]) begin
-          if (records_ahead_q == '0) begin
-            records_seen_q <= 1'b1;
-          end else begin
-            records_ahead_q <= records_ahead_q - 1'b1;
-          end
-        end
-      end else if (tracked_dispatch && pick_i) begin
-        tracking_q <= 1'b1;
-        released_q <= 1'b0;
-        read_seen_q <= 1'b0;
-        records_seen_q <= 1'b0;
-        release_ahead_q <= unreleased_q - 4'(tracked_release);
-        commit_ahead_q <= uncommitted_q - 4'(tracked_commit);
-        read_ahead_q <= reads_open_q[dispatch_engine_i] - 4'(rd_done_i[dispatch_engine_i]);
-        records_ahead_q <= records_open_q[dispatch_engine_i] - 4'(job_done_i[dispatch_engine_i]);
-        tracked_engine_q <= dispatch_engine_i;
-        tracked_pos_q    <= dispatch_engine_i ? u_dut.g_engine[1].u_rec_ref.write_ptr_q
-                                              : u_dut.g_engine[0].u_rec_ref.write_ptr_q;
-        expect_release_q <= dispatch_release_i;
-        expect_records_q <= dispatch_rec_i;
+      if (tracked_picked) begin
+        tracked_pos_q <= dispatch_engine_i ? u_dut.g_engine[1].u_rec_ref.write_ptr_q
+                                           : u_dut.g_engine[0].u_rec_ref.write_ptr_q;
       end
     end
   end
