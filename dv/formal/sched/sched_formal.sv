@@ -129,14 +129,13 @@ module sched_formal
   // Reset and free constants
   // ===========================================================================
 
-  logic started_q = 1'b0;
   logic live;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign live = rst_ni && started_q;
+  formal_live u_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .live_o(live)
+  );
 
   // these registers have no reset, so each holds one free value for the run
   logic [   CellW-1:0]                tracked_cell_q;
@@ -196,48 +195,52 @@ module sched_formal
   logic [NumCells-1:0][        2:0] reserved_q;
   logic [NumCells-1:0][TileNoW-1:0] fill_tile_q;
   logic [NumCells-1:0]              tracked_word_written_q;
-  logic [NumCells-1:0]              take;
   logic [NumCells-1:0]              done;
   logic [NumCells-1:0]              write_keep;
   logic                             write_fire;
 
   assign write_fire = ctx_wr_valid_i && ctx_wr_ready;
 
+  formal_prep_model #(
+      .NumCells(NumCells),
+      .TileNoW (TileNoW)
+  ) u_prep (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cell_state_i     (cell_state),
+      .restart_i        (cell_restart),
+      .slot_take_valid_i(slot_take_valid_i),
+      .slot_take_cell_i (slot_take_cell_i),
+      .ctx_done_valid_i (ctx_done_valid_i),
+      .ctx_done_cell_i  (ctx_done_cell_i),
+      .take_o           (),
+      .done_o           (done),
+      .keep_o           (write_keep),
+      .reserved_o       (reserved_q),
+      .fill_tile_o      (fill_tile_q)
+  );
+
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
-      take[c]       = slot_take_valid_i && slot_take_cell_i == CellW'(c);
-      done[c]       = ctx_done_valid_i && ctx_done_cell_i == CellW'(c);
-      write_keep[c] = cell_state[c] == CellActive || cell_state[c] == CellFaulted;
-      prep_busy[c]  = reserved_q[c] != '0;
+      prep_busy[c] = reserved_q[c] != '0;
     end
   end
 
+  // tile epoch per enable, and the tracked word written for the tile in prep
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q                <= '0;
-      reserved_q             <= '0;
-      fill_tile_q            <= '0;
       tracked_word_written_q <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         if (enable_go[c]) begin
           epoch_q[c] <= !epoch_q[c];
         end
-        if (cell_restart[c]) begin
-          reserved_q[c]             <= '0;
-          fill_tile_q[c]            <= '0;
+        if (cell_restart[c] || done[c]) begin
           tracked_word_written_q[c] <= 1'b0;
-        end else begin
-          reserved_q[c] <= reserved_q[c] + 3'(take[c]) - 3'(done[c]);
-          if (done[c]) begin
-            tracked_word_written_q[c] <= 1'b0;
-            if (write_keep[c]) begin
-              fill_tile_q[c] <= fill_tile_q[c] + 1'b1;
-            end
-          end else if (write_fire && ctx_wr_cell_i == CellW'(c)
-                       && ctx_wr_word_i == tracked_addr[4:0]) begin
-            tracked_word_written_q[c] <= 1'b1;
-          end
+        end else if (write_fire && ctx_wr_cell_i == CellW'(c)
+                     && ctx_wr_word_i == tracked_addr[4:0]) begin
+          tracked_word_written_q[c] <= 1'b1;
         end
       end
     end
@@ -267,23 +270,24 @@ module sched_formal
   end
 
   // reads, jobs, finished reads and finished streams still owed a job_done
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reads_open_q        <= '0;
-      jobs_open_q         <= '0;
-      reads_done_open_q   <= '0;
-      streams_done_open_q <= '0;
-      records_open_q      <= '0;
-    end else begin
-      for (int e = 0; e < NumEngines; e++) begin
-        reads_open_q[e]        <= reads_open_q[e] + 4'(rd_fire[e]) - 4'(rd_done_i[e]);
-        jobs_open_q[e]         <= jobs_open_q[e] + 4'(job_fire[e]) - 4'(job_done_i[e]);
-        reads_done_open_q[e]   <= reads_done_open_q[e] + 4'(rd_done_i[e]) - 4'(job_done_i[e]);
-        streams_done_open_q[e] <= streams_done_open_q[e] + 4'(stream_end[e]) - 4'(job_done_i[e]);
-        records_open_q[e]      <= records_open_q[e] + 4'(rd_fire[e]) - 4'(job_done_i[e]);
-      end
-    end
-  end
+  formal_engine_model #(
+      .NumEngines(NumEngines)
+  ) u_engines (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .read_start_i        (rd_fire),
+      .read_done_i         (rd_done_i),
+      .job_start_i         (job_fire),
+      .stream_read_i       ('0),
+      .stream_taken_i      (stream_end),
+      .job_done_i          (job_done_i),
+      .reads_open_o        (reads_open_q),
+      .records_open_o      (records_open_q),
+      .reads_done_open_o   (reads_done_open_q),
+      .jobs_open_o         (jobs_open_q),
+      .streams_taken_open_o(streams_done_open_q),
+      .streams_read_open_o ()
+  );
 
   // ===========================================================================
   // LLR model
@@ -312,12 +316,6 @@ module sched_formal
   // ===========================================================================
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-
     for (int c = 0; c < NumCells; c++) begin
       // rings and header lengths stay fixed, as the registers allow
       assume (cell_cfg_i[c].out_size == out_size_q[c]);
@@ -426,43 +424,36 @@ module sched_formal
   logic    [NumEngines-1:0][   StreamIdxW:0] stream_count_q;
   logic    [NumEngines-1:0][CtxWordIdxW-1:0] next_word_q;
   stream_t [NumEngines-1:0]                  stream_head;
+  stream_t [NumEngines-1:0]                  stream_new;
+  logic    [NumEngines-1:0][CtxWordIdxW-1:0] ctx_word;
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
       stream_head[e] = streams_q[e][0];
+      stream_new[e] = '{
+          cell_id: job[e].cell_id,
+          epoch: job[e].tag[TileNoW],
+          tile: job[e].tag[TileNoW-1:0]
+      };
+      ctx_word[e] = ctx[e].word;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      streams_q      <= '0;
-      stream_count_q <= '0;
-      next_word_q    <= '0;
-    end else begin
-      for (int e = 0; e < NumEngines; e++) begin
-        logic [StreamIdxW:0] count;
-        count = stream_count_q[e];
-        if (stream_end[e]) begin
-          for (int i = 0; i < StreamDepth - 1; i++) begin
-            streams_q[e][i] <= streams_q[e][i+1];
-          end
-          count = count - 1'b1;
-        end
-        if (job_fire[e]) begin
-          streams_q[e][count[StreamIdxW-1:0]] <= '{
-              cell_id: job[e].cell_id,
-              epoch: job[e].tag[TileNoW],
-              tile: job[e].tag[TileNoW-1:0]
-          };
-          count = count + 1'b1;
-        end
-        stream_count_q[e] <= count;
-        if (word_fire[e]) begin
-          next_word_q[e] <= (ctx[e].word == LastWord) ? '0 : ctx[e].word + 1'b1;
-        end
-      end
-    end
-  end
+  formal_stream_queue #(
+      .NumEngines(NumEngines),
+      .EntryW    ($bits(stream_t)),
+      .Depth     (StreamDepth)
+  ) u_streams (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (job_fire),
+      .push_entry_i(stream_new),
+      .word_fire_i (word_fire),
+      .word_i      (ctx_word),
+      .entries_o   (streams_q),
+      .count_o     (stream_count_q),
+      .next_word_o (next_word_q)
+  );
 
   // ===========================================================================
   // Tracked job of one cell
@@ -508,73 +499,39 @@ module sched_formal
     tracked_commit  = commit_valid && commit_cell == tracked_cell_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_open_q    <= '0;
-      uncommitted_q    <= '0;
-      tracking_q       <= 1'b0;
-      released_q       <= 1'b0;
-      read_seen_q      <= 1'b0;
-      records_seen_q   <= 1'b0;
-      release_ahead_q  <= '0;
-      commit_ahead_q   <= '0;
-      read_ahead_q     <= '0;
-      records_ahead_q  <= '0;
-      tracked_engine_q <= '0;
-      expect_release_q <= '0;
-      expect_records_q <= '0;
-    end else if (cell_restart[tracked_cell_q[0]]) begin
-      issued_open_q <= '0;
-      uncommitted_q <= '0;
-      tracking_q    <= 1'b0;
-    end else begin
-      issued_open_q <= issued_open_q + 4'(tracked_rd) - 4'(tracked_release);
-      uncommitted_q <= uncommitted_q + 4'(tracked_rd) - 4'(tracked_commit);
-
-      if (tracking_q) begin
-        if (tracked_release) begin
-          if (release_ahead_q == '0) begin
-            released_q <= 1'b1;
-          end else begin
-            release_ahead_q <= release_ahead_q - 1'b1;
-          end
-        end
-        if (tracked_commit) begin
-          if (commit_ahead_q == '0) begin
-            tracking_q <= 1'b0;
-          end else begin
-            commit_ahead_q <= commit_ahead_q - 1'b1;
-          end
-        end
-        if (rd_done_i[tracked_engine_q]) begin
-          if (read_ahead_q == '0) begin
-            read_seen_q <= 1'b1;
-          end else begin
-            read_ahead_q <= read_ahead_q - 1'b1;
-          end
-        end
-        if (job_done_i[tracked_engine_q]) begin
-          if (records_ahead_q == '0) begin
-            records_seen_q <= 1'b1;
-          end else begin
-            records_ahead_q <= records_ahead_q - 1'b1;
-          end
-        end
-      end else if (tracked_rd && pick_i) begin
-        tracking_q       <= 1'b1;
-        released_q       <= 1'b0;
-        read_seen_q      <= 1'b0;
-        records_seen_q   <= 1'b0;
-        release_ahead_q  <= issued_open_q - 4'(tracked_release);
-        commit_ahead_q   <= uncommitted_q - 4'(tracked_commit);
-        read_ahead_q     <= reads_open_q[tracked_rd_engine] - 4'(rd_done_i[tracked_rd_engine]);
-        records_ahead_q  <= records_open_q[tracked_rd_engine] - 4'(job_done_i[tracked_rd_engine]);
-        tracked_engine_q <= tracked_rd_engine;
-        expect_release_q <= rd_release;
-        expect_records_q <= rd_records;
-      end
-    end
-  end
+  formal_tracked_job #(
+      .NumEngines(NumEngines),
+      .EngineIdxW(EngineW)
+  ) u_tracked (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .restart_i       (cell_restart[tracked_cell_q[0]]),
+      .start_i         (tracked_rd),
+      .pick_i          (pick_i),
+      .start_engine_i  (tracked_rd_engine),
+      .start_release_i (rd_release),
+      .start_records_i (rd_records),
+      .release_i       (tracked_release),
+      .commit_i        (tracked_commit),
+      .read_done_i     (rd_done_i),
+      .job_done_i      (job_done_i),
+      .reads_open_i    (reads_open_q),
+      .records_open_i  (records_open_q),
+      .picked_o        (),
+      .unreleased_o    (issued_open_q),
+      .uncommitted_o   (uncommitted_q),
+      .tracking_o      (tracking_q),
+      .released_o      (released_q),
+      .read_seen_o     (read_seen_q),
+      .records_seen_o  (records_seen_q),
+      .release_ahead_o (release_ahead_q),
+      .commit_ahead_o  (commit_ahead_q),
+      .read_ahead_o    (read_ahead_q),
+      .records_ahead_o (records_ahead_q),
+      .engine_o        (tracked_engine_q),
+      .expect_release_o(expect_release_q),
+      .expect_records_o(expect_records_q)
+  );
 
   // ===========================================================================
   // Properties
