@@ -121,21 +121,16 @@ module sched_links_formal
   // Reset
   // ===========================================================================
 
-  logic started_q = 1'b0;
   logic live;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
+  formal_live u_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .live_o(live)
+  );
 
-  assign live = rst_ni && started_q;
-
+  // cell numbers and tile sizes
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
     if (slot_take_valid_i) begin
       assume (slot_take_cell_i < CellW'(NumCells));
     end
@@ -174,19 +169,24 @@ module sched_links_formal
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      jobs_open_q  <= '0;
-      taken_open_q <= '0;
-      read_open_q  <= '0;
-    end else begin
-      for (int e = 0; e < NumEngines; e++) begin
-        jobs_open_q[e]  <= jobs_open_q[e] + 4'(job_fire[e]) - 4'(job_done_i[e]);
-        taken_open_q[e] <= taken_open_q[e] + 4'(stream_taken[e]) - 4'(job_done_i[e]);
-        read_open_q[e]  <= read_open_q[e] + 4'(stream_read[e]) - 4'(stream_taken[e]);
-      end
-    end
-  end
+  formal_engine_model #(
+      .NumEngines(NumEngines)
+  ) u_engines (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .read_start_i        ('0),
+      .read_done_i         ('0),
+      .job_start_i         (job_fire),
+      .stream_read_i       (stream_read),
+      .stream_taken_i      (stream_taken),
+      .job_done_i          (job_done_i),
+      .reads_open_o        (),
+      .records_open_o      (),
+      .reads_done_open_o   (),
+      .jobs_open_o         (jobs_open_q),
+      .streams_taken_open_o(taken_open_q),
+      .streams_read_open_o (read_open_q)
+  );
 
   // An engine ends a job only after taking its context stream. The last word
   // of a stream reaches the engine only after the stream was read in full,

@@ -69,14 +69,13 @@ module sched_slots_formal
   // Reset
   // ===========================================================================
 
-  logic started_q = 1'b0;
   logic live;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign live = rst_ni && started_q;
+  formal_live u_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .live_o(live)
+  );
 
   // ===========================================================================
   // Tiles and jobs per cell
@@ -92,35 +91,44 @@ module sched_slots_formal
   logic [NumCells-1:0][CtxSlots-1:0][3:0] inflight_q;
   logic [NumCells-1:0][CtxSlots-1:0]      streamed_q;
 
+  formal_prep_model #(
+      .NumCells(NumCells),
+      .TileNoW (TileNoW)
+  ) u_prep (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cell_state_i     (cell_state_i),
+      .restart_i        (cell_reset_i),
+      .slot_take_valid_i(slot_take_valid_i),
+      .slot_take_cell_i (slot_take_cell_i),
+      .ctx_done_valid_i (ctx_done_valid_i),
+      .ctx_done_cell_i  (ctx_done_cell_i),
+      .take_o           (take),
+      .done_o           (done),
+      .keep_o           (keep),
+      .reserved_o       (reserved_q),
+      .fill_tile_o      (fill_tile_q)
+  );
+
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
-      take[c] = slot_take_valid_i && slot_take_cell_i == CellW'(c);
-      done[c] = ctx_done_valid_i && ctx_done_cell_i == CellW'(c);
-      keep[c] = cell_state_i[c] == CellActive || cell_state_i[c] == CellFaulted;
       dispatch[c] = use_valid_i && use_cell_i == CellW'(c);
     end
   end
 
+  // tiles dispatched and streams of each slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q  <= '0;
-      fill_tile_q <= '0;
-      use_tile_q  <= '0;
-      inflight_q  <= '0;
-      streamed_q  <= '0;
+      use_tile_q <= '0;
+      inflight_q <= '0;
+      streamed_q <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         if (cell_reset_i[c]) begin
-          reserved_q[c]  <= '0;
-          fill_tile_q[c] <= '0;
-          use_tile_q[c]  <= '0;
-          inflight_q[c]  <= '0;
-          streamed_q[c]  <= '0;
+          use_tile_q[c] <= '0;
+          inflight_q[c] <= '0;
+          streamed_q[c] <= '0;
         end else begin
-          reserved_q[c] <= reserved_q[c] + 3'(take[c]) - 3'(done[c]);
-          if (done[c] && keep[c]) begin
-            fill_tile_q[c] <= fill_tile_q[c] + 1'b1;
-          end
           if (dispatch[c] && use_last_i) begin
             use_tile_q[c] <= use_tile_q[c] + 1'b1;
           end
@@ -144,12 +152,6 @@ module sched_slots_formal
   // ===========================================================================
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-
     // prep takes a free slot and finishes only reserved ones, in order
     if (slot_take_valid_i) begin
       assume (slot_take_cell_i < CellW'(NumCells));

@@ -17,8 +17,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_sched_ctx_ram.sv mzd_sched_stream.sv sched_stream_formal.sv --top sched_stream_formal
-cover: read_slang -D STREAM_COVER mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_sched_ctx_ram.sv mzd_sched_stream.sv sched_stream_formal.sv --top sched_stream_formal
+prove: read_slang mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_sched_ctx_ram.sv mzd_sched_stream.sv formal_live.sv formal_stream_queue.sv sched_stream_formal.sv --top sched_stream_formal
+cover: read_slang -D STREAM_COVER mzd_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_rr_arb.sv mzd_sched_ctx_ram.sv mzd_sched_stream.sv formal_live.sv formal_stream_queue.sv sched_stream_formal.sv --top sched_stream_formal
 prep -top sched_stream_formal
 setundef -undriven -anyseq
 
@@ -29,4 +29,6 @@ dv/formal/common/mzd_ram_sp.sv
 rtl/common/mzd_rr_arb.sv
 rtl/sched/mzd_sched_ctx_ram.sv
 rtl/sched/mzd_sched_stream.sv
+dv/formal/common/formal_live.sv
+dv/formal/common/formal_stream_queue.sv
 dv/formal/sched_stream/sched_stream_formal.sv

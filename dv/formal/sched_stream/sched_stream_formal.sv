@@ -73,14 +73,13 @@ module sched_stream_formal
   // Reset and the tracked RAM address
   // ===========================================================================
 
-  logic started_q = 1'b0;
   logic live;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign live = rst_ni && started_q;
+  formal_live u_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .live_o(live)
+  );
 
   logic [         7:0] tracked_addr;
   logic [CtxWordW-1:0] tracked_data;
@@ -178,45 +177,49 @@ module sched_stream_formal
   stream_t [NumEngines-1:0]                  stream_head;
   logic    [NumEngines-1:0][            1:0] ended_q;
   logic    [NumEngines-1:0]                  end_here;
+  logic    [NumEngines-1:0]                  push;
+  stream_t [NumEngines-1:0]                  stream_new;
+  logic    [NumEngines-1:0][CtxWordIdxW-1:0] ctx_word;
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
-      word_fire[e]   = ctx_valid[e] && ctx_ready_i[e];
+      word_fire[e] = ctx_valid[e] && ctx_ready_i[e];
       stream_done[e] = word_fire[e] && ctx[e].word == LastWord;
       stream_head[e] = streams_q[e][0];
-      end_here[e]    = stream_end_valid && u_dut.read_pick == 1'(e);
+      end_here[e] = stream_end_valid && u_dut.read_pick == 1'(e);
+      push[e] = push_valid_i && push_engine_i == 1'(e);
+      stream_new[e] = '{
+          cell_id: push_cell_i,
+          slot: push_slot_i,
+          gen: gen_q[push_cell_i[0]][push_slot_i]
+      };
+      ctx_word[e] = ctx[e].word;
     end
   end
 
+  formal_stream_queue #(
+      .NumEngines(NumEngines),
+      .EntryW    ($bits(stream_t)),
+      .Depth     (QueueDepth)
+  ) u_streams (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push),
+      .push_entry_i(stream_new),
+      .word_fire_i (word_fire),
+      .word_i      (ctx_word),
+      .entries_o   (streams_q),
+      .count_o     (stream_count_q),
+      .next_word_o (next_word_q)
+  );
+
+  // streams read in full whose last word is still on its way
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      streams_q      <= '0;
-      stream_count_q <= '0;
-      next_word_q    <= '0;
-      ended_q        <= '0;
+      ended_q <= '0;
     end else begin
       for (int e = 0; e < NumEngines; e++) begin
-        logic [QueueCntW-1:0] count;
-        count = stream_count_q[e];
-        if (stream_done[e]) begin
-          for (int i = 0; i < QueueDepth - 1; i++) begin
-            streams_q[e][i] <= streams_q[e][i+1];
-          end
-          count = count - 1'b1;
-        end
-        if (push_valid_i && push_engine_i == 1'(e)) begin
-          streams_q[e][count[1:0]] <= '{
-              cell_id: push_cell_i,
-              slot: push_slot_i,
-              gen: gen_q[push_cell_i[0]][push_slot_i]
-          };
-          count = count + 1'b1;
-        end
-        stream_count_q[e] <= count;
         ended_q[e] <= ended_q[e] + 2'(end_here[e]) - 2'(stream_done[e]);
-        if (word_fire[e]) begin
-          next_word_q[e] <= (ctx[e].word == LastWord) ? '0 : ctx[e].word + 1'b1;
-        end
       end
     end
   end
@@ -226,12 +229,6 @@ module sched_stream_formal
   // ===========================================================================
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-
     // prep writes the tile of the slot's current generation, only into an open
     // slot, and never into a slot with streams still due
     if (ctx_wr_valid_i) begin
