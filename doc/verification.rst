@@ -35,6 +35,27 @@ dispatch logic. These proofs are unbounded. They use k-induction, and each
 harness carries the invariants that make its properties inductive, written
 as further assertions that are proved along with them (section 3.1).
 
+The five scheduler harnesses (``sched``, ``sched_retire``, ``sched_stream``,
+``sched_slots`` and ``sched_links``) take the neighbour models they have in
+common from ``dv/formal/common/``. The reset assumption is made in
+``formal_live.sv``. Every other assumption, property, cover and invariant
+stays in its harness, as does a model that only one harness needs. The shared
+modules are listed below.
+
+=============================  ==========================================  =====================
+Module                         Model                                       Harnesses
+=============================  ==========================================  =====================
+``formal_live.sv``             reset in the first cycle only, then live    all five
+``formal_engine_model.sv``     reads, jobs and context streams open per    sched, retire, links
+                               engine, until the engine ends them
+``formal_prep_model.sv``       slots reserved by prep and tiles finished   sched, slots
+                               per cell
+``formal_stream_queue.sv``     context streams due per engine and the      sched, stream
+                               word expected next
+``formal_tracked_job.sv``      the tracked job of one cell and the jobs    sched, retire
+                               of its cell and engine ahead of it
+=============================  ==========================================  =====================
+
 The context RAM and the input SRAM are replaced in the proofs by
 ``dv/formal/common/mzd_ram_sp.sv``. It keeps the data of one address, chosen
 freely at reset, and returns an unconstrained word for every other address.
