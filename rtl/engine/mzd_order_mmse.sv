@@ -181,8 +181,15 @@ module mzd_order_mmse (
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (v3_q) begin
+  // The accumulators are reset although the first column clears them. A
+  // power-up X held here survives that clear in the mapped netlist, where the
+  // clear is merged into the adder, and reaches the order of the first vector.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < DimMax; i++) begin
+        acc_q[i] <= '0;
+      end
+    end else if (v3_q) begin
       for (int i = 0; i < DimMax; i++) begin
         acc_q[i] <= (first3_q ? MmseAccW'(0) : acc_q[i]) + MmseAccW'(prod3_q[i]);
       end

@@ -66,8 +66,14 @@ module mzd_tree_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (advance_i && in_valid_i) begin
+  // The list is reset although the first batch of a vector masks it, so that
+  // no power-up X reaches the compare layer of the mapped netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int a = 0; a < KMax; a++) begin
+        list_q[a] <= '0;
+      end
+    end else if (advance_i && in_valid_i) begin
       list_q <= merged_o;
     end
   end

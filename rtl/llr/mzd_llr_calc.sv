@@ -298,8 +298,12 @@ module mzd_llr_calc #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (a_valid_q) begin
+  // reset for the same reason as the MMSE accumulators of mzd_order_mmse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_q <= '0;
+      half_q  <= '0;
+    end else if (a_valid_q) begin
       found_q <= found_next;
       half_q  <= half_next;
     end
