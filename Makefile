@@ -10,8 +10,8 @@ TOP        := mzd_top
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qam accuracy_64qam \
               multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
-              reset_midtraffic throughput_64qam fairness start_latency weight_change \
-              isolation_format isolation_pivot order_256qam cover_points
+              reset_midtraffic throughput_64qam fairness fairness_rate_window start_latency \
+              weight_change isolation_format isolation_pivot order_256qam cover_points
 EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness corner:1_4_4_1 corner:8_16_32_4
 
 .PHONY: all lint test coverage elab formal synth pnr gatesim mutants model clean

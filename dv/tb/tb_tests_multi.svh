@@ -995,7 +995,39 @@
     fairness_windows(from, end_cycle, label);
   endtask
 
-  task automatic test_fairness();
+  // A rate is taken while every cell of mask still has work, so each must send
+  // a record after the last record of the rate window.
+  task automatic rate_tail(input int from, input int mask, input int skip, input int count,
+                           input string label);
+    int seen;
+    longint unsigned window_end;
+    longint unsigned last[NumDest];
+    seen = 0;
+    window_end = 0;
+    for (int c = 0; c < NumDest; c++) last[c] = 0;
+    for (int i = from; i < rec_log_cycle.size(); i++) begin
+      if (!in_mask(rec_log_cell[i], mask)) continue;
+      if (seen == skip + count) window_end = rec_log_cycle[i];
+      last[rec_log_cell[i]] = rec_log_cycle[i];
+      seen++;
+    end
+    if (seen <= skip + count) begin
+      fail($sformatf("%s: record log holds %0d records of mask 0x%0h, %0d needed", label, seen, mask,
+                     skip + count + 1));
+      return;
+    end
+    for (int c = 0; c < NumDest; c++) begin
+      if (!in_mask(c, mask)) continue;
+      $display("%s: cell %0d last record at cycle %0d, rate window ends at cycle %0d", label, c,
+               last[c], window_end);
+      if (last[c] <= window_end) begin
+        fail($sformatf("%s: cell %0d sent its last record %0d cycles before the rate window ended",
+                       label, c, window_end - last[c]));
+      end
+    end
+  endtask
+
+  task automatic test_fairness(input bit check_tail);
     phase_t wide;
     phase_t narrow;
     real base_rate;
@@ -1029,6 +1061,7 @@
     for (int c = 0; c < 4; c++) feed(c, wide, FairTiles[c] / 2);
     score_all(32'hF);
     base_rate = log_rate(from, 32'hF, FairSkip, 2 * FairWindow / 3);
+    if (check_tail) rate_tail(from, 32'hF, FairSkip, 2 * FairWindow / 3, "stall cost, cell 4 idle");
 
     push_input(4, wide, 4);
     expect_phase(4, wide, 4);
@@ -1041,6 +1074,7 @@
     for (int c = 0; c < 4; c++) feed(c, wide, FairTiles[c] / 2);
     score_all(32'hF);
     stall_rate = log_rate(from, 32'hF, FairSkip, 2 * FairWindow / 3);
+    if (check_tail) rate_tail(from, 32'hF, FairSkip, 2 * FairWindow / 3, "stall cost, cell 4 stalled");
     cost = 1.0 - stall_rate / base_rate;
     figure("fairness_stall_base_rate", base_rate, "vectors/cycle",
            "cells 0-3 at 4:2:1:1 on 448/224/112/112-beat rings, cell 4 idle, tiles of 256");
@@ -1187,7 +1221,7 @@
   // Watchdog in cycles for every test of this file
   function automatic longint unsigned multi_timeout(input string name);
     case (name)
-      "fairness": return 1_500_000;
+      "fairness", "fairness_rate_window": return 1_500_000;
       "throughput_64qam", "start_latency", "isolation_stall": return 600_000;
       default: return 400_000;
     endcase
@@ -1196,7 +1230,8 @@
   function automatic bit multi_test(input string name);
     case (name)
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
-      "reset_midtraffic", "throughput_64qam", "fairness", "start_latency", "weight_change":
+      "reset_midtraffic", "throughput_64qam", "fairness", "fairness_rate_window", "start_latency",
+      "weight_change":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -1211,7 +1246,8 @@
       "reconfig": test_reconfig();
       "reset_midtraffic": test_reset_midtraffic();
       "throughput_64qam": test_throughput_64qam();
-      "fairness": test_fairness();
+      "fairness": test_fairness(1'b0);
+      "fairness_rate_window": test_fairness(1'b1);
       "weight_change": test_weight_change();
       "start_latency": test_start_latency();
       default: fail({"unknown test ", name});
