@@ -503,7 +503,14 @@ negative (-3.19 %). Before the rules of section 2.4 changed, both rates were
 that in part of the idle-cell phase cells 1 to 3 are held by their own
 output rings (32 to 48 beats free against 64 for a job) while cell 0 has no
 vectors present, so the engines wait. The dispatcher did not wait for prep in
-that part of the run. Why cell 0 runs out of input there was not traced.
+that part of the run. Cell 0 runs out because its 13 tiles of input end inside
+the rate window. The 112-beat output rings of cells 2 and 3 hold fewer records
+than two 32-vector jobs, so in the idle-cell run these cells find the records
+of their previous job still reserved at every second turn, keep their deficit
+and lose the turn, and cell 0 takes a larger share and finishes early. The
+ring sizing of this section (one turn's records) therefore does not keep every
+turn whole. ``make test-top-fairness_rate_window`` fails on this, and it is a
+known failure.
 
 2.9 Start Latency
 -----------------
