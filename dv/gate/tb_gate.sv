@@ -160,7 +160,10 @@ module tb_gate;
   task automatic fail(input string reason);
     if (fail_count == 0) first_reason = reason;
     fail_count++;
-    if (fail_count <= 20) $display("%t ERROR %s", $realtime, reason);
+    if (fail_count <= 20) begin
+      $display("%t ERROR %s", $realtime, reason);
+      $fflush;
+    end
   endtask
 
   task automatic finish_test(input string name);
@@ -310,6 +313,11 @@ module tb_gate;
       if (out_last) begin
         check_record(records_seen, partial, partial_len);
         records_seen++;
+        // progress of a run that takes about an hour
+        if (records_seen % 10 == 0) begin
+          $display("%0d records at cycle %0d", records_seen, cycle);
+          $fflush;
+        end
         partial = '0;
         partial_len = 0;
       end
