@@ -81,7 +81,8 @@ The table lists every finding.
      - The sender stops a cell before flush or reset and resumes only after the
        init credit message. Violating beats fault that cell alone.
      - ``unit:ingress`` (``ingress_overrun``), ``top:isolation_overrun``,
-       ``top:flush_reenable``, ``top:reset_midtraffic``
+       ``top:flush_reenable``, ``top:reset_midtraffic``,
+       ``top:flush_credit_hold``
    * - R7
      - The Cholesky needs about 244 products per vector. With 25 multipliers
        the interval is 10 cycles, not 8.
@@ -129,9 +130,9 @@ The table lists every finding.
      - Serious
      - Four context slots per cell (CtxSlots), so a full weight-4 turn of
        32-vector tiles is prepared ahead. The context RAM grows to 1,024 words.
-     - ``top:fairness`` with 32-vector tiles, a known failure: the weight-4
-       cell receives 3,578 records in its worst 8,192-record window against
-       4,096 +-81
+     - ``top:fairness`` with 32-vector tiles (4,117 records for the weight-4
+       cell in its worst 8,192-record window against 4,096 +-81),
+       ``unit:sched`` (``sched_dwrr_fairness_tile32``)
    * - S2
      - FLUSH waits only for prep and the engines. A record already half sent,
        or a vector still in the LLR pipeline, is cut or written into a ring

@@ -82,7 +82,8 @@ the cell's init message is taken on the port. The top adds it to the
 ``prep_busy_i`` input of the scheduler, so a flush of the cell completes only
 after its init message has been sent (section 2.7). An init message is
 therefore never pending or on the port when its cell is cleared or
-initialized, which the assertion ``a_init_not_cancelled`` checks. The rule
+initialized, which the assertion ``a_init_not_cancelled`` checks, also in
+``top:flush_credit_hold`` with credit ready held low. The rule
 that the sender and software rely on is given in "Manzini-MIMO Detector:
 External Interface", section 6.2.
 

@@ -15,9 +15,8 @@ Formal Proofs
 Each proved unit has a harness in ``dv/formal/<unit>/`` that instantiates the
 unit at a small size, drives every input freely within the assumptions listed
 in section 2 and checks the properties as immediate assertions. The harness
-keeps its own model of the unit's neighbours (prep, the engines, the drain,
-the sender) from the ports, and tracks one job or record chosen freely during
-the run, so a property over every job needs only a few counters. Values that
+models the unit's neighbours (prep, the engines, the drain, the sender) from
+the ports, and tracks one job or record chosen freely during the run, so a property over every job needs only a few counters. Values that
 must stay fixed for a run (ring bases and sizes, the tracked cell, the tile
 count of a cell) are held in registers without reset, which the solver starts
 at any value.
@@ -681,7 +680,8 @@ parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
 the task is listed in ``dv/known_failures.txt``. A cover task passes only when
 every cover is reached. The table gives the results of one run of
 ``make formal`` with ``MZD_JOBS=2`` and all 24 tasks, which took 247 s in
-total on a machine shared with a layout run.
+total on a machine shared with a layout run. The run was made before the
+scheduler harnesses took their models from ``dv/formal/common/``.
 
 ==========================  ==========  ========
 Task                        Result      Time (s)

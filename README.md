@@ -31,7 +31,7 @@ Liu, 2007), sections 3 and 4.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, file list `rtl/mzd.f`, lint waivers `rtl/lint.vlt` |
-| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), proof harnesses and bound checkers (`dv/formal`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`) |
+| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), proof harnesses, their shared models and bound checkers (`dv/formal`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`) |
 | `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `verification.rst` (formal proofs), `design_review.rst` |
 | `syn/` | OpenROAD flow configuration, SDC, timing script, layout script and layout report for ASAP7 |
 | `sw/include/mzd_regs.h` | register header for software |
@@ -51,7 +51,7 @@ flow with its ASAP7 platform in `$FLOW_HOME`.
 | `make elab` | Yosys reads the whole design and checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs at two or three cells, with their covers (`doc/verification.rst`): `mzd_fifo`, `mzd_ingress` and the `mzd_llr` drain without a bound, `mzd_sched` bounded at 17 and 20 cycles and its retire, stream, slot and link parts without a bound, and the progress bound of `mzd_sched_dwrr`; 24 tasks in 247 s with `MZD_JOBS=2` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests (33 of 33 killed) |
-| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`) |
+| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one), then the layout figures |
 | `make gatesim` | Icarus simulation of the `SYNTH_BUILD=1_4_4_1` netlist from unknown flip-flop values |
 
@@ -372,7 +372,7 @@ yet built or a weakness that a test or a reading found.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
 - An engine read port delivers the first beat of a request five cycles after an idle port accepts it. While an engine takes a beat in every cycle, each cycle in which one of its reads loses its bank to an input write or to another read port costs that engine one cycle, because writes always win their bank.
-- The top-level testbench checks the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
+- The top-level testbench and the assertion `a_quiet_in_reset` of mzd_top check the reset window from the second clock edge of a reset that starts at time zero, because the simulator applies an asynchronous reset that starts at time zero only at the first edge.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record, and no assertion ties the two together.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
