@@ -340,30 +340,40 @@ module mzd_prep_solve
   );
 
   // accumulate: (a_re + j a_im)(b_re + j b_im) with either factor conjugated
-  always_ff @(posedge clk_i) begin
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the accumulate fields of the delayed instruction are read here.
-    prep_instr_t op;
-    // verilator lint_on UNUSEDSIGNAL
-    logic signed [AccW-1:0] term_re;
-    logic signed [AccW-1:0] term_im;
-    logic signed [AccW-1:0] base_re;
-    logic signed [AccW-1:0] base_im;
-    op = instr_q[2];
-    term_re = (op.a_conj ^ op.b_conj) ? AccW'(prod_rr) + AccW'(prod_ii)
-                                      : AccW'(prod_rr) - AccW'(prod_ii);
-    term_im = (op.b_conj ? -AccW'(prod_ri) : AccW'(prod_ri))
-            + (op.a_conj ? -AccW'(prod_ir) : AccW'(prod_ir));
-    if (op.first) begin
-      base_re = op.init_zero ? '0 : AccW'(rf_re_q[op.init_sel]) <<< UnitFrac;
-      base_im = op.init_zero ? '0 : AccW'(rf_im_q[op.init_sel]) <<< UnitFrac;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the accumulate fields of the delayed instruction are read here.
+  prep_instr_t            acc_op;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [AccW-1:0] term_re;
+  logic signed [AccW-1:0] term_im;
+  logic signed [AccW-1:0] base_re;
+  logic signed [AccW-1:0] base_im;
+
+  assign acc_op = instr_q[2];
+
+  always_comb begin
+    term_re = (acc_op.a_conj ^ acc_op.b_conj) ? AccW'(prod_rr) + AccW'(prod_ii)
+                                              : AccW'(prod_rr) - AccW'(prod_ii);
+    term_im = (acc_op.b_conj ? -AccW'(prod_ri) : AccW'(prod_ri))
+            + (acc_op.a_conj ? -AccW'(prod_ir) : AccW'(prod_ir));
+    if (acc_op.first) begin
+      base_re = acc_op.init_zero ? '0 : AccW'(rf_re_q[acc_op.init_sel]) <<< UnitFrac;
+      base_im = acc_op.init_zero ? '0 : AccW'(rf_im_q[acc_op.init_sel]) <<< UnitFrac;
     end else begin
       base_re = acc_re_q;
       base_im = acc_im_q;
     end
-    if (valid_q[2]) begin
-      acc_re_q <= op.subtract ? base_re - term_re : base_re + term_re;
-      acc_im_q <= op.subtract ? base_im - term_im : base_im + term_im;
+  end
+
+  // The accumulators are reset although the first term of a sum clears them,
+  // because a power-up X can survive that clear in the mapped netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+    end else if (valid_q[2]) begin
+      acc_re_q <= acc_op.subtract ? base_re - term_re : base_re + term_re;
+      acc_im_q <= acc_op.subtract ? base_im - term_im : base_im + term_im;
     end
   end
 
