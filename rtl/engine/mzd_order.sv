@@ -119,8 +119,17 @@ module mzd_order #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (job_fire) begin
+  // The job store is reset because a slot is read, and masked, before its
+  // first job, and a power-up X can survive such a mask in the mapped netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < 2; s++) begin
+        job_q[s]      <= '0;
+        interval_q[s] <= '0;
+        rec_q[s]      <= '0;
+        nbits_q[s]    <= '0;
+      end
+    end else if (job_fire) begin
       job_q[fill_ptr_q]      <= job_i;
       interval_q[fill_ptr_q] <= job_interval;
       rec_q[fill_ptr_q]      <= job_rec;

@@ -159,11 +159,17 @@ module mzd_sched_slots
     end
   end
 
-  // tile metas
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < NumCells; c++) begin
-      if (ctx_done_valid_i && ctx_done_cell_i == CellW'(c) && fill_live_o[c]) begin
-        meta_q[c][fill_ptr_q[c]] <= done_meta;
+  // Tile metas are reset because the dispatcher loads the meta of a slot that
+  // is not yet ready and masks it, and a power-up X can survive such a mask in
+  // the mapped netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCells; c++) begin
+        if (ctx_done_valid_i && ctx_done_cell_i == CellW'(c) && fill_live_o[c]) begin
+          meta_q[c][fill_ptr_q[c]] <= done_meta;
+        end
       end
     end
   end
