@@ -212,22 +212,15 @@ module ingress_formal
   // Input assumptions
   // ===========================================================================
 
-  logic started_q = 1'b0;
   logic live;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign live = rst_ni && started_q;
+  formal_live u_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .live_o(live)
+  );
 
   always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-
     for (int c = 0; c < NumCells; c++) begin
       assume (ring_size_q[c] >= RingSizeW'(RingMin) && ring_size_q[c] <= RingSizeW'(RingMax));
       assume (32'(ring_base_q[c]) + 32'(ring_size_q[c]) <= InDepth);
