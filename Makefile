@@ -126,7 +126,7 @@ pnr:
 # Gate-level simulation
 # -----------------------------------------------------------------------------
 GATE_BUILD   ?= 1_4_4_1
-GATE_CASE    ?= smoke_qpsk_small
+GATE_CASE    ?= smoke_qpsk_short
 GATE_DIR      = $(BUILD)/gate_$(GATE_BUILD)
 GATE_NETLIST  = $(BUILD)/synth_mzd_build_$(GATE_BUILD)/results/asap7/mzd_build/base/1_2_yosys.v
 ASAP7_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \

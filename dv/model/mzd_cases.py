@@ -240,6 +240,11 @@ def smoke_qpsk_small(rng):
     return smoke_qpsk(rng, cell_id=0, nr_max=4, k=4, tile_count=2, count_max=32)
 
 
+def smoke_qpsk_short(rng):
+    """The same cut to tiles of up to 12 vectors, for a gate-level run of under an hour."""
+    return smoke_qpsk(rng, cell_id=0, nr_max=4, k=4, tile_count=2, count_max=12)
+
+
 def corner_cases(rng):
     """Clip, ties, rank-deficient and bad saved-order tiles, with full-scale priors."""
     main = Cell(cell=0, mod=0, k=16, order=0, clip=mm.CLIP_RESET)
@@ -458,6 +463,7 @@ def accuracy(rng, name):
 CASES = {
     "smoke_qpsk": smoke_qpsk,
     "smoke_qpsk_small": smoke_qpsk_small,
+    "smoke_qpsk_short": smoke_qpsk_short,
     "corner_cases": corner_cases,
     "worked_example": worked_example,
 }

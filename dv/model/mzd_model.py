@@ -28,6 +28,7 @@ ORDER_TOL_R = 2.0 ** -12
 SEEDS = {
     "smoke_qpsk": 1001,
     "smoke_qpsk_small": 1004,
+    "smoke_qpsk_short": 1005,
     "corner_cases": 1003,
     "worked_example": 1002,
     "accuracy_16qam": 2016,
