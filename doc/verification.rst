@@ -679,37 +679,39 @@ the exception in ``a_release_ptr_in_ring``.
 parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
 the task is listed in ``dv/known_failures.txt``. A cover task passes only when
 every cover is reached. The table gives the results of one run of
-``make formal`` with ``MZD_JOBS=2`` and all 24 tasks, which took 247 s in
-total on a machine shared with a layout run. The run was made before the
-scheduler harnesses took their models from ``dv/formal/common/``.
+``make formal`` with all 24 tasks, inside a ``.ci/run`` with the default
+``MZD_JOBS`` of 4, which took 85 s in total on a machine shared with a
+synthesis run. The ingress harness took its reset from
+``dv/formal/common/formal_live.sv`` after that run, and its three tasks passed
+again alone.
 
 ==========================  ==========  ========
 Task                        Result      Time (s)
 ==========================  ==========  ========
 ``fifo/prove_d3``           PASS        1
 ``fifo/prove_d4``           PASS        2
-``ingress/prove``           PASS        14
-``ingress/cover``           PASS        6
-``ingress/sender``          PASS        11
-``llr/prove``               PASS        46
-``llr/cover``               PASS        42
-``llr/cover_wrap``          PASS        74
-``sched/bmc_e1``            PASS        11
-``sched/bmc_reenable``      PASS        51
-``sched/cover_e1``          PASS        25
-``sched_retire/prove``      PASS        32
-``sched_retire/cover``      PASS        7
-``sched_stream/prove``      PASS        7
-``sched_stream/cover``      PASS        34
+``ingress/prove``           PASS        9
+``ingress/cover``           PASS        4
+``ingress/sender``          PASS        7
+``llr/prove``               PASS        27
+``llr/cover``               PASS        21
+``llr/cover_wrap``          PASS        34
+``sched/bmc_e1``            PASS        8
+``sched/bmc_reenable``      PASS        29
+``sched/cover_e1``          PASS        16
+``sched_retire/prove``      PASS        23
+``sched_retire/cover``      PASS        5
+``sched_stream/prove``      PASS        5
+``sched_stream/cover``      PASS        27
 ``sched_slots/prove``       PASS        1
 ``sched_slots/cover``       PASS        1
-``sched_links/prove``       PASS        18
-``sched_links/cover``       PASS        7
-``progress/prove_c2``       PASS        3
-``progress/prove_c3``       PASS        13
-``progress/prove_c2_e2``    PASS        4
-``progress/prove_c3_e2``    PASS        15
-``progress/cover_c3``       PASS        38
+``sched_links/prove``       PASS        15
+``sched_links/cover``       PASS        5
+``progress/prove_c2``       PASS        2
+``progress/prove_c3``       PASS        11
+``progress/prove_c2_e2``    PASS        3
+``progress/prove_c3_e2``    PASS        10
+``progress/cover_c3``       PASS        23
 ==========================  ==========  ========
 
 
