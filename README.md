@@ -162,6 +162,7 @@ The table gives the parts and units. Each row names the run that printed it.
 | mzd_chol, before its vector record was trimmed | 471,158 | 62,287 | 938 | `make synth SYNTH_TOP=mzd_chol` |
 | mzd_tree, before its level stages were reduced | 1,393,439 | 173,360 | 1,084 | `make synth SYNTH_TOP=mzd_tree` |
 | mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 | `make synth SYNTH_TOP=mzd_tree_stage` |
+| mzd_build, `1_4_4_1` corner | 1,718,923 | 235,736 | 632 | `make synth SYNTH_BUILD=1_4_4_1` |
 
 The worst path of the top part runs from an output buffer macro into the
 permutation register of the LLR buffer, and that of mzd_chol ends at its
@@ -303,11 +304,16 @@ no initial value on any flip-flop, so the run starts with all of them at X.
 
 The top-level testbench cannot be used, because Icarus does not read the named
 assignment patterns of `mzd_pkg`. `tb_gate` lays out the packed port structs by
-hand and replays the case `smoke_qpsk_small` through the same steps as
-`test_smoke_qpsk`. The case `smoke_qpsk` needs cell 2, Nr up to 16 and K 16,
-which the `1_4_4_1` build does not have. `smoke_qpsk_small` is the same
-generator cut to cell 0, Nr 4, K 4 and two tiles of up to 32 vectors per pass
-(110 records), and `top:smoke_qpsk` is unchanged.
+hand and replays a case through the same steps as `test_smoke_qpsk`. The case
+`smoke_qpsk` needs cell 2, Nr up to 16 and K 16, which the `1_4_4_1` build
+does not have. `smoke_qpsk_short`, the default, is the same generator cut to
+cell 0, Nr 4, K 4 and two tiles of up to 12 vectors per pass (28 records), so
+that a run takes well under an hour. `GATE_CASE=smoke_qpsk_small` selects two
+tiles of up to 32 vectors per pass (110 records). `top:smoke_qpsk` is
+unchanged. The RTL of the build passes both cases in this testbench under
+Verilator with random initial values of every register and memory
+(`--x-initial unique`, seeds 1 and 2), in 1,191 to 1,903 and 4,493 to 5,815
+cycles.
 
 The testbench checks the following:
 
@@ -318,39 +324,62 @@ The testbench checks the following:
 | Control outputs | input TREADY, output TVALID, credit message valid, downstream credit ready, AWREADY, WREADY, BVALID, ARREADY, RVALID and the interrupt known on every cycle from the assertion of reset to the end, and every payload known while its valid is high |
 | Reset window | every ready and valid low during reset and for 3 cycles after its release |
 
-`make synth SYNTH_BUILD=1_4_4_1` wrote the netlist after 1 h 43 min of Yosys
-(5.4 GB peak). It holds 1,714,299 cells, most of them in the engine and in
-prep, because the matrix datapaths are sized by the four layers and not by
-the build parameters. The timing step after it was stopped to keep memory for
-a layout run, so the build has no timing report. The netlist was synthesized
-from the RTL before the last changes to the ingress credit port, the DWRR turn
-rules and the flush wait in `mzd_top`.
+It prints a line every ten records.
 
-Icarus took about 10 minutes and 11 GB to compile the netlist into a 1.5 GB
-`tb_gate.vvp`, and `vvp` about 8 minutes and 6.4 GB to load it. The run then
-simulated about 50 to 65 cycles a minute. It was stopped after 5,941 cycles
-and about 90 minutes of simulation, and its buffered output was read while
-it ran. The run shows the following:
+#### First-Use Clears
 
-- Every control output stayed known from the assertion of reset, and every
-  ready and valid was low in the reset window. No error of the control checks
-  was reported up to cycle 5,941, when the run was stopped.
-- The first output record (cycle 603) carried X in the low 28 bits of its
-  header, which hold the permutation, and in its eight LLRs, so the smoke case
-  fails. No further error was reported up to cycle 5,941, so the records after
-  the first that left by then matched the model.
-- The case had not ended by cycle 5,941, while the RTL runs below end after
-  4,162 to 5,815 cycles, so whether every record leaves the netlist is not
-  known.
+Several datapath registers without a reset were cleared on their first use by
+logic, such as the MMSE accumulators of `mzd_order_mmse`, which add each
+column's product to `(first ? 0 : acc_q)`. In RTL simulation the clear masks
+the power-up X. In the mapped netlist the clear is merged into the adder and
+the X survives. The netlist of the RTL before this was found put X into the
+permutation, status and LLRs of its first record (cycle 603), and no later
+record failed up to cycle 5,941. The X was traced in a copy of the testbench
+that logged the first cycle at which every unit port and every register of
+the netlist became unknown or known. For the first vector the accumulators
+kept X after the clear, so two MMSE values, the rank and the permutation ring
+entry of that vector were unknown, and the X went on through the Cholesky
+stage, the tree and the LLR unit into the record. A four-state Icarus run of
+a Yosys word-level netlist of the same RTL (`read_slang`, `proc`, `flatten`)
+had every one of these ports known at the same cycles.
 
-The RTL of the same build passes the same testbench in Verilator (compiled
-with `--x-initial unique --x-assign unique` and run with random initial values
-of every register and memory, seeds 1 to 3). The X is therefore most likely
-four-state pessimism: a register or memory word that no reset or write sets,
-whose value real logic masks but an X does not survive. A likely source, not
-confirmed, is a context word that prep leaves unwritten for fewer than four
-layers and that the engine reads and multiplies before masking. The source
-was not traced.
+These registers now have an asynchronous reset: the MMSE accumulators, the
+first-hypothesis flags and halves of `mzd_llr_calc`, the K-best list of
+`mzd_tree_merge`, the accumulators of `mzd_prep_solve`, the tile metas of
+`mzd_sched_slots` and the job store of `mzd_order`. The last three were found
+by reading every register without a reset for a value that is read before it
+is written and removed only by logic. Unit netlists of `mzd_prep_solve`,
+`mzd_prep_gram` and `mzd_sched_dwrr` run in Icarus from X kept their outputs
+known without the new resets, so for these three the reset guards against a
+mapping that merges the mask, as happened in `mzd_order_mmse`. The pipeline
+registers that load in every cycle, the bubble records of `mzd_chol` and the
+empty-FIFO reads of `mzd_llr_buffer` were judged safe by reading and were not
+simulated.
+
+#### Runs
+
+The table lists the netlists of the `1_4_4_1` build and what became of them.
+Synthesis times are those of `make synth` on this machine, which other jobs
+shared.
+
+| RTL and mapping | Synthesis | Cells | Icarus | Result |
+|---|---|---|---|---|
+| before the resets, speed script | 1 h 43 min, 5.4 GB | 1,714,299 | compile 10 min and 11 GB, load 8 min and 6.4 GB, 50 to 65 cycles a minute | X in the first record (cycle 603), then no error up to cycle 5,941, where the run was stopped |
+| with the first three resets, area script (`SYNTH_ABC_AREA=1`) | 40 min, worst slack 1,051.9 ps | 2,306,660 | compile stopped by the out-of-memory killer at 24 GB | not simulated |
+| with every reset, speed script | 1 h 32 min, 6.2 GB, worst slack 631.6 ps | 1,718,923 | compile 9 min and 17.8 GB, load about 7 min and 6.5 GB, 40 to 60 cycles a minute | `smoke_qpsk_short` passed: all 28 records matched, 2,550 cycles, 55 min 53 s for the whole `make gatesim` |
+
+The case `smoke_qpsk_small` ran side by side from the same compiled netlist.
+Its first 20 records matched the model (cycle 1,704), with no error, and it
+was stopped at cycle 1,998 to leave the machine to the short case. In Icarus
+the testbench's random flow control runs slower than in Verilator: a
+four-state run of a Yosys word-level netlist of the RTL before the resets
+(`read_slang`, `proc`, `flatten`, with the macro models) passed
+`smoke_qpsk_small` in 9,030 cycles, so a whole gate-level run of that case
+would take about three hours.
+
+Every control output stayed known from the assertion of reset in the three
+runs that were simulated, and every ready and valid was low in the reset
+window.
 
 ## Known Issues
 
@@ -379,7 +408,7 @@ yet built or a weakness that a test or a reading found.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record, and no assertion ties the two together.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
 - Layout closed for mzd_csr only. mzd_sched is routed without DRC violations but misses hold at the BC corner by 3.4 ps at one port-to-macro path, because the flow repairs hold at the WC corner only (see Layout). A hold margin for the repair, or a register in front of the context RAM's write data, was not tried. mzd_ingress was stopped before detailed routing for lack of memory, and no reduced build or stage of the larger units was laid out.
-- `make gatesim` fails. The first output record of the `1_4_4_1` netlist carries X in its permutation and LLRs, while the RTL passes the same testbench with random initial values of every register (see Gate-Level Simulation). The source of the X was not traced. The netlist compiles in about 10 minutes and 11 GB, runs about 50 to 65 cycles a minute, and was synthesized before the last RTL changes. The run was stopped at cycle 5,941 before the case ended.
+- `make gatesim` runs the short case `smoke_qpsk_short` (28 records). The 110-record case `smoke_qpsk_small` has not run to its end on a netlist with the resets: it matched its first 20 records and was stopped at cycle 1,998, and a whole run would take about three hours at the measured speed. The area-script netlist of the build cannot be compiled by Icarus in this machine's 23 GB. The resets of `mzd_prep_solve`, `mzd_sched_slots` and `mzd_order` guard against a hazard that was found by reading and not seen in a simulation.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
 - A flush completes only after the cell's init message has been taken on the credit port, so a sender that holds ready low keeps the cell FLUSHING for as long as it does. No time-out ends such a flush.
