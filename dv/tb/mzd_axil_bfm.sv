@@ -71,6 +71,7 @@ module mzd_axil_bfm #(
 
   task automatic write_strb(input logic [AddrW-1:0] addr, input logic [DataW-1:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
+    /* verilator no_inline_task */
     fork
       send_aw(addr);
       send_w(data, strb);
@@ -91,6 +92,7 @@ module mzd_axil_bfm #(
 
   task automatic read(input logic [AddrW-1:0] addr, output logic [DataW-1:0] data,
                       output logic [1:0] resp);
+    /* verilator no_inline_task */
     idle($urandom_range(max_delay));
     ar_addr <= addr;
     ar_valid <= 1'b1;

@@ -9,8 +9,10 @@ FLIST  ?= rtl/mzd.f
 PYTHON ?= python3
 include dv/coverage/coverage.mk
 
-# Modules are not inlined, so the engines and level stages share their code
-VERILATOR_FLAGS = --cc --exe --main --timing --assert -Wno-fatal \
+# Modules are not inlined, so the engines and level stages share their code.
+# The bus and record-check tasks stay out of line (IMPURE), because Verilator
+# otherwise copies them into every call and the C++ grows past 400 MB.
+VERILATOR_FLAGS = --cc --exe --main --timing --assert -Wno-fatal -Wno-IMPURE \
                   -x-assign unique -x-initial unique --top-module tb_top \
                   --timescale 1ns/1ps +incdir+dv/tb -fno-inline --output-groups 0 \
                   $(COVERAGE_FLAGS)

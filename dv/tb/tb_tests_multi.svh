@@ -79,6 +79,7 @@
 
   task automatic read_records(input string stem, output logic [RecW-1:0] recs[$],
                               output int beats[$], output int nbits[$], output real llrs[$]);
+    /* verilator no_inline_task */
     int fd;
     int last;
     int count;

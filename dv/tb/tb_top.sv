@@ -226,12 +226,14 @@ module tb_top;
   // ===========================================================================
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     u_axil.write(addr, data, resp);
     if (resp != AxiRespOkay) fail($sformatf("write 0x%03h = 0x%08h got resp %0d", addr, data, resp));
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     u_axil.read(addr, data, resp);
     if (resp != AxiRespOkay) fail($sformatf("read 0x%03h got resp %0d", addr, resp));
@@ -361,6 +363,7 @@ module tb_top;
   // rounding can move and leave the rest to the accuracy script.
   task automatic check_record(input int cell_id, input int number, input bit full_check,
                               input logic [RecW-1:0] got, input int got_beats);
+    /* verilator no_inline_task */
     logic [RecW-1:0] want;
     int want_beats;
     int nbits;

@@ -119,11 +119,14 @@ module tb_csr;
   // AXI4-Lite master
   // ===========================================================================
 
+  // The two bus tasks stay out of line, because Verilator inlines a task at
+  // every call and the C++ of this testbench took minutes to compile.
   // Each access ends with an idle cycle. Verilator committed the drop of RREADY
   // after the raise by the next read when both fell in one time step, which
   // left a response untaken and hung the bus.
   task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
+    /* verilator no_inline_task */
     req.aw_valid <= 1'b1;
     req.aw_addr  <= addr;
     req.w_valid  <= 1'b1;
@@ -151,6 +154,7 @@ module tb_csr;
 
   task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
+    /* verilator no_inline_task */
     req.ar_valid <= 1'b1;
     req.ar_addr  <= addr;
     req.r_ready  <= 1'b1;

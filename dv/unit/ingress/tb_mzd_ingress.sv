@@ -487,7 +487,10 @@ module tb_mzd_ingress;
 
   bit axis_sent_q;
 
+  // step, sample and drive stay out of line. Verilator inlines a task at
+  // every call, which made this testbench 350 MB of C++.
   task automatic step();
+    /* verilator no_inline_task */
     @(posedge clk);
     cycle++;
     sample ();
@@ -536,6 +539,7 @@ module tb_mzd_ingress;
   endfunction
 
   function automatic void sample ();
+    /* verilator no_inline_task */
     // input stream
     if (axis_sent_q && !axis_rsp.tready) fail("TREADY low outside reset");
 
@@ -864,6 +868,7 @@ module tb_mzd_ingress;
   endfunction
 
   function automatic void drive();
+    /* verilator no_inline_task */
     send_stream();
     credit_rsp.ready <= (credit_hold == 0) && chance(70);
     if (credit_hold > 0) credit_hold--;

@@ -22,7 +22,8 @@ INGRESS_TB  := dv/unit/ingress/tb_mzd_ingress.sv \
                dv/formal/ingress/mzd_ingress_sva.sv
 INGRESS_BIN := $(BUILD)/obj/Vtb_mzd_ingress
 
-VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
+# IMPURE: the out-of-line step, sample and drive tasks touch testbench state
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-IMPURE \
                    -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
 
 .PHONY: all run
