@@ -15,7 +15,9 @@ if [ "${1:-}" = --one ]; then
 fi
 build="$1"
 shift
-jobs="${MZD_JOBS:-4}"
+# half the cores by default, as every build also compiles on all of them
+cores=$(nproc)
+jobs="${MZD_JOBS:-$((cores > 3 ? cores / 2 : 2))}"
 export COVERAGE="${COVERAGE:-0}"
 mkdir -p "$build/logs"
 

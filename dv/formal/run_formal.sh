@@ -9,7 +9,7 @@
 set -uo pipefail
 build="$1"
 shift
-jobs="${MZD_JOBS:-4}"
+jobs="${MZD_JOBS:-$(nproc)}"
 mkdir -p "$build"
 
 run_task() {

@@ -107,7 +107,8 @@ def main():
     chosen = os.environ.get("MZD_MUTANTS", "").split()
     if chosen:
         rows = [row for row in rows if row[0] in chosen]
-    jobs = int(os.environ.get("MZD_JOBS", "4"))
+    # half the cores by default, as every build also compiles on all of them
+    jobs = int(os.environ.get("MZD_JOBS", max(2, len(os.sched_getaffinity(0)) // 2)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = list(pool.map(lambda row: run_row(build, row, enabled, waived), rows))
     killed = sum(1 for outcome, _ in outcomes if outcome == "killed")
