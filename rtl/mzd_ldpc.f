@@ -1,0 +1,9 @@
+rtl/ldpc/mzd_ldpc_pkg.sv
+rtl/common/mzd_fifo.sv
+rtl/common/mzd_ram_sp.sv
+rtl/common/mzd_ram_1r1w.sv
+rtl/ldpc/mzd_ldpc_bg_rom.sv
+rtl/ldpc/mzd_ldpc_shift.sv
+rtl/ldpc/mzd_ldpc_cnu.sv
+rtl/ldpc/mzd_ldpc_seq.sv
+rtl/ldpc/mzd_ldpc_core.sv
