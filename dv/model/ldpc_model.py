@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+# =============================================================================
+# ldpc_model.py : bit-true model of the LDPC decoder core
+# =============================================================================
+"""Code facts, encoder and the bit-true layered offset min-sum decoder.
+
+Written from "Manzini-MIMO LDPC Decoder: Datapath". The base graphs and the
+encoder come from the py3gpp package, an implementation of 3GPP TS 38.212
+that shares nothing with the RTL, so codewords checked against the ROM of
+the RTL also check its transcription.
+"""
+
+import importlib
+import re
+
+import numpy as np
+
+py3gpp_ldpc = importlib.import_module("py3gpp.nrLDPCEncode")
+
+APP_MAX = 511
+LLR_MAX = 127
+MAG_MAX = 63
+ZMAX_DEFAULT = 384
+
+SET_BASES = (2, 3, 5, 7, 9, 11, 13, 15)
+GRAPH = {
+    1: {"rows": 46, "cols": 68, "kb": 22, "edges": 316},
+    2: {"rows": 42, "cols": 52, "kb": 10, "edges": 197},
+}
+
+
+# =============================================================================
+# Code facts
+# =============================================================================
+
+def lifting_sizes(zmax=ZMAX_DEFAULT):
+    """{Z: set index} for every lifting size up to zmax."""
+    sizes = {}
+    for index, base in enumerate(SET_BASES):
+        z = base
+        while z <= min(zmax, 384):
+            sizes[z] = index
+            z *= 2
+    return dict(sorted(sizes.items()))
+
+
+def base_graph(graph, set_index):
+    """Rows x columns array of V, -1 where the entry is empty."""
+    return py3gpp_ldpc._load_basegraph(set_index, graph).astype(int)
+
+
+def rom_edges(rom_path):
+    """Edges of the RTL's ROM as [(graph, layer, column, [V of sets 0..7])]."""
+    pattern = re.compile(r"10'd\s*(\d+): word = \{7'd\s*(\d+), 1'b(\d), (.*)\};")
+    edges = []
+    graph, layer = 1, 0
+    for line in open(rom_path):
+        match = pattern.search(line)
+        if not match:
+            continue
+        index = int(match.group(1))
+        if index == GRAPH[1]["edges"]:
+            graph, layer = 2, 0
+        values = [int(v) for v in re.findall(r"9'd\s*(\d+)", match.group(4))][::-1]
+        edges.append((graph, layer, int(match.group(2)), values))
+        if match.group(3) == "1":
+            layer += 1
+    return edges
+
+
+def check_rom(rom_path):
+    """Every ROM entry against the base graph of the reference encoder."""
+    edges = rom_edges(rom_path)
+    problems = []
+    for graph in (1, 2):
+        ours = [e for e in edges if e[0] == graph]
+        if len(ours) != GRAPH[graph]["edges"]:
+            problems.append(f"BG{graph}: {len(ours)} edges")
+        for set_index in range(8):
+            bm = base_graph(graph, set_index)
+            mine = -np.ones_like(bm)
+            for _, layer, column, values in ours:
+                if mine[layer, column] != -1:
+                    problems.append(f"BG{graph} ({layer},{column}) twice")
+                mine[layer, column] = values[set_index]
+            if not np.array_equal(mine, bm):
+                bad = np.argwhere(mine != bm)
+                problems.append(f"BG{graph} set {set_index}: {len(bad)} entries differ, first {bad[0]}")
+    return problems
+
+
+def encode(graph, z, info):
+    """Codeword of kb + rows columns of z bits from kb * z info bits."""
+    bm = base_graph(graph, lifting_sizes()[z])
+    parts = py3gpp_ldpc._gen_submat(bm, GRAPH[graph]["kb"], z, graph)
+    return py3gpp_ldpc._encode(np.asarray(info), *parts).astype(np.int8)
+
+
+def syndrome_ok(graph, z, codeword, layers=None):
+    """True when the codeword meets every check of the first layers."""
+    bm = base_graph(graph, lifting_sizes()[z])
+    rows = bm.shape[0] if layers is None else layers
+    word = codeword.reshape(-1, z)
+    for row in range(rows):
+        total = np.zeros(z, dtype=np.int8)
+        for column in np.nonzero(bm[row] >= 0)[0]:
+            total ^= np.roll(word[column], -(bm[row, column] % z))
+        if total.any():
+            return False
+    return True
+
+
+# =============================================================================
+# Bit-true decoder
+# =============================================================================
+
+def sat(value, limit):
+    return np.clip(value, -limit, limit)
+
+
+def decode(graph, z, layers, app, iterations, offset, early_term):
+    """Layered offset min-sum over layers 0 to layers - 1.
+
+    app: columns x z integer APP values, updated in place and returned.
+    Returns (app, iterations run, parity of the last iteration).
+    """
+    bm = base_graph(graph, lifting_sizes()[z])
+    plan = []
+    for row in range(layers):
+        columns = np.nonzero(bm[row] >= 0)[0]
+        plan.append([(int(c), int(bm[row, c] % z)) for c in columns])
+    lanes = np.arange(z)
+    r_old = [np.zeros((len(edges), z), dtype=np.int64) for edges in plan]
+    app = np.asarray(app, dtype=np.int64).copy()
+    run = 0
+    clean = False
+    for iteration in range(iterations):
+        clean = True
+        for row, edges in enumerate(plan):
+            read = np.array([app[c][(lanes + s) % z] for c, s in edges])
+            if (np.bitwise_xor.reduce((read < 0).astype(np.int64), axis=0) != 0).any():
+                clean = False
+            q = sat(read - r_old[row], APP_MAX)
+            mag = np.minimum(np.abs(q), MAG_MAX)
+            neg = (q < 0).astype(np.int64)
+            order = np.sort(mag, axis=0)
+            first = np.argmin(mag, axis=0)
+            product = np.bitwise_xor.reduce(neg, axis=0)
+            for e in range(len(edges)):
+                other = np.where(first == e, order[1], order[0])
+                r_mag = np.maximum(other - offset, 0)
+                r_new = np.where(product ^ neg[e], -r_mag, r_mag)
+                written = sat(q[e] + r_new, APP_MAX)
+                if ((written < 0) != (read[e] < 0)).any():
+                    clean = False
+                r_old[row][e] = r_new
+                column, shift = edges[e]
+                app[column][(lanes + shift) % z] = written
+        run = iteration + 1
+        if early_term and clean:
+            break
+    return app, run, clean
+
+
+# =============================================================================
+# Channel
+# =============================================================================
+
+def channel_llrs(codeword, snr_db, rng, scale=4.0):
+    """BPSK over AWGN at Es/N0 of snr_db, LLRs with 2 fractional bits
+    saturated to 8 bits."""
+    sigma2 = 0.5 * 10 ** (-snr_db / 10)
+    symbols = 1.0 - 2.0 * codeword
+    received = symbols + rng.normal(0, np.sqrt(sigma2), size=len(codeword))
+    llr = 2.0 * received / sigma2
+    return sat(np.round(llr * scale), LLR_MAX).astype(np.int64)
