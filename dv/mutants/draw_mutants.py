@@ -19,11 +19,12 @@ import os
 import re
 import subprocess
 
-UNITS = ["ingress", "sched", "prep", "order", "chol", "tree", "llr", "csr"]
+UNITS = ["ingress", "sched", "prep", "order", "chol", "tree", "llr", "csr", "ldpc"]
 UNIT_DIRS = {"order": "engine", "chol": "engine", "tree": "engine"}
 UNIT_TESTS = {unit: f"unit:{unit}" for unit in UNITS}
 # the default build only, where a unit test covers several builds
-UNIT_TESTS.update({"tree": "unit:tree/run-k16", "llr": "unit:llr/run_k16"})
+UNIT_TESTS.update({"tree": "unit:tree/run-k16", "llr": "unit:llr/run_k16",
+                   "ldpc": "unit:ldpc_core/run-core32"})
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -98,10 +99,14 @@ def candidates(unit, since=None):
                     continue
                 if in_assertions or SKIP.match(text) or "rst_ni" in text:
                     continue
+                # generate conditions only change the structure, which does not build
+                if re.search(r"begin\s*:\s*g_", text):
+                    continue
                 if changed is not None and number not in changed:
                     continue
                 # operators of an assignment's right side only, outside bit selects
-                assign = re.match(r"^\s*(assign\s+)?[\w\[\]\.:'+\-\s]*?(<=|=)(?!=)", text)
+                assign = re.match(r"^\s*(assign\s+|if\s*\([^;]*?\)\s*)?[\w\[\]\.:'+\-\s]*?(<=|=)(?!=)",
+                                  text)
                 start = assign.end() if assign else 0
                 masked = re.sub(r"\[[^\]]*\]", lambda hit: " " * len(hit.group(0)), text)
                 for pattern, replacement in OPERATORS:
