@@ -1,8 +1,8 @@
 # =============================================================================
 # elab_ldpc.ys : read the LDPC decoder and check its structure
 # =============================================================================
-read_slang -f rtl/mzd_ldpc.f --top mzd_ldpc_core
-hierarchy -top mzd_ldpc_core
+# the unit named by LDPC_TOP
+tcl syn/elab_ldpc.tcl
 proc
 # no latches, no combinational loops, no undriven or multiply driven nets
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr

@@ -77,6 +77,8 @@ package mzd_ldpc_pkg;
   localparam int unsigned NcbW = 15;
   localparam int unsigned EW = 17;
   localparam int unsigned KW = 14;
+  localparam int unsigned ChWords = 66;
+  localparam int unsigned ChAddrW = 7;
 
   typedef enum logic [1:0] {
     CrcNone = 2'd0,

@@ -1,0 +1,511 @@
+// =============================================================================
+// mzd_ldpc_ratedm.sv : rate recovery, soft combining and APP initialization
+// =============================================================================
+
+module mzd_ldpc_ratedm
+  import mzd_ldpc_pkg::*;
+#(
+    parameter  mzd_ldpc_cfg_t Cfg      = LdpcCfgDefault,
+    localparam int unsigned   ZMax     = Cfg.zmax,
+    localparam int unsigned   ChWordW  = ZMax * LlrW,
+    localparam int unsigned   AppWordW = ZMax * AppW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // block
+    input  logic           start_i,
+    input  mzd_ldpc_desc_t desc_i,
+    output logic           busy_o,
+    output logic           done_o,
+
+    // LLR beats: the stored buffer with HARQ_IN, then the channel LLRs
+    input  logic             beat_valid_i,
+    input  logic [BeatW-1:0] beat_data_i,
+    output logic             beat_ready_o,
+
+    // CH words of the bank, one port
+    output logic               ch_req_o,
+    output logic               ch_we_o,
+    output logic [ChAddrW-1:0] ch_addr_o,
+    output logic [ChWordW-1:0] ch_wdata_o,
+    input  logic [ChWordW-1:0] ch_rdata_i,
+
+    // APP words of the bank, write port
+    output logic                app_wr_en_o,
+    output logic [    ColW-1:0] app_wr_addr_o,
+    output logic [AppWordW-1:0] app_wr_data_o
+);
+
+  localparam int unsigned PosW = NcbW;
+  localparam int unsigned NumW = NcbW + 8;
+  localparam int unsigned SrcW = $clog2(BeatLlrs);
+  localparam int unsigned CntW = SrcW + 1;
+  localparam int unsigned QuotW = 6;
+  localparam int unsigned LaneW = $clog2(ZMax + 1);
+  localparam int unsigned BaseW = PosW + 2;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StSetup,
+    StHarq,
+    StChannel,
+    StDrain,
+    StApp,
+    StDone
+  } state_e;
+
+  typedef logic [ZMax-1:0][LlrW-1:0] ch_word_t;
+  typedef logic [BeatLlrs-1:0][LlrW-1:0] beat_t;
+
+  state_e                                 state_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the decoding and output fields are not used here
+  mzd_ldpc_desc_t                         desc_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [     KW-1:0]           k_q;
+  logic           [   PosW-1:0]           filler_start_q;
+  logic           [   PosW-1:0]           filler_end_q;
+  logic           [ChAddrW-1:0]           filler_word_q;
+
+  // k0 by restoring division
+  logic           [   NumW-1:0]           rest_q;
+  logic           [   NumW-1:0]           divisor_q;
+  logic           [   PosW-1:0]           k0_q;
+  logic           [  QuotW-1:0]           k0_word_q;
+  logic           [        3:0]           step_q;
+  logic                                   setup_done;
+  logic           [   PosW-1:0]           start_pos;
+  logic           [ChAddrW-1:0]           start_word;
+
+  // walk
+  logic           [   PosW-1:0]           pos_q;
+  logic           [ChAddrW-1:0]           word_q;
+  logic           [     ZW-1:0]           lane_q;
+  logic           [   SrcW-1:0]           src_q;
+  logic           [     EW-1:0]           left_q;
+  logic                                   wrapped_q;
+  logic                                   walking;
+  logic           [   PosW-1:0]           boundary;
+  logic           [   CntW-1:0]           count;
+  logic           [   PosW-1:0]           pos_step;
+  logic           [   PosW-1:0]           pos_next;
+  logic           [ChAddrW-1:0]           word_next;
+  logic           [     ZW-1:0]           lane_next;
+  logic                                   wrap_next;
+  logic                                   beat_done;
+  logic                                   section_done;
+  logic                                   segment;
+
+  // placement of a segment into a CH word
+  beat_t                                  beat;
+  beat_t                                  from_src;
+  ch_word_t                               placed;
+  logic           [   ZMax-1:0]           placed_mask;
+
+  // assembly and read-modify-write
+  logic                                   asm_valid_q;
+  logic           [ChAddrW-1:0]           asm_word_q;
+  logic           [   ZMax-1:0]           asm_mask_q;
+  ch_word_t                               asm_data_q;
+  logic                                   merge;
+  logic                                   flush;
+  logic                                   fl_read_q;
+  logic                                   fl_write_q;
+  logic           [ChAddrW-1:0]           fl_word_q;
+  logic           [   ZMax-1:0]           fl_mask_q;
+  ch_word_t                               fl_data_q;
+  ch_word_t                               fl_sum;
+  logic           [ChWords-1:0]           ch_init_q;
+  ch_word_t                               ch_base;
+
+  // APP initialization
+  logic           [   ColW-1:0]           col_q;
+  logic           [  BaseW-1:0]           col_base_q;
+  logic                                   app_issue;
+  logic                                   app_valid_q;
+  logic           [   ColW-1:0]           app_col_q;
+  logic           [  BaseW-1:0]           app_base_q;
+  logic                                   app_from_ch_q;
+  logic           [   ZMax-1:0][AppW-1:0] app_word;
+
+  // ===========================================================================
+  // Block set-up
+  // ===========================================================================
+  // k0 = floor(n * Ncb / (d * Z)) * Z of Table 5.4.2.1-2: every quotient bit
+  // of n * Ncb / (d * Z) adds Z shifted by that bit
+  function automatic logic [NumW-1:0] k0_numerator(logic bg2, logic [1:0] rv, logic [PosW-1:0] ncb);
+    logic [NumW-1:0] value;
+    value = NumW'(ncb);
+    unique case ({
+      bg2, rv
+    })
+      3'b001:  return (value << 4) + value;
+      3'b010:  return (value << 5) + value;
+      3'b011:  return (value << 5) + (value << 4) + (value << 3);
+      3'b101:  return (value << 3) + (value << 2) + value;
+      3'b110:  return (value << 4) + (value << 3) + value;
+      3'b111:  return (value << 5) + (value << 3) + (value << 1) + value;
+      default: return '0;
+    endcase
+  endfunction
+
+  // d Z, 66 Z or 50 Z
+  function automatic logic [NumW-1:0] k0_divisor(logic bg2, logic [ZW-1:0] z);
+    logic [NumW-1:0] value;
+    value = NumW'(z);
+    return bg2 ? (value << 5) + (value << 4) + (value << 1) : (value << 6) + (value << 1);
+  endfunction
+
+  // K, 22 Z or 10 Z
+  function automatic logic [KW-1:0] k_of(logic bg2, logic [ZW-1:0] z);
+    logic [KW-1:0] value;
+    value = KW'(z);
+    return bg2 ? (value << 3) + (value << 1) : (value << 4) + (value << 2) + (value << 1);
+  endfunction
+
+  assign setup_done = (state_q == StSetup) && (step_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+    end else begin
+      unique case (state_q)
+        StIdle:    if (start_i) state_q <= StSetup;
+        StSetup:   if (setup_done) state_q <= desc_q.harq_in ? StHarq : StChannel;
+        StHarq:    if (segment && section_done) state_q <= StChannel;
+        StChannel: if (segment && section_done) state_q <= StDrain;
+        StDrain:   if (!asm_valid_q && !fl_read_q && !fl_write_q) state_q <= StApp;
+        StApp:     if (app_valid_q && app_col_q == ColW'(Bg1Cols - 1)) state_q <= StDone;
+        StDone:    state_q <= StIdle;
+        default:   state_q <= StIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIdle && start_i) begin
+      desc_q        <= desc_i;
+      k_q           <= k_of(desc_i.bg2, desc_i.z);
+      rest_q        <= k0_numerator(desc_i.bg2, desc_i.rv, desc_i.ncb);
+      divisor_q     <= k0_divisor(desc_i.bg2, desc_i.z) << (QuotW - 1);
+      k0_q          <= '0;
+      k0_word_q     <= '0;
+      step_q        <= 4'(QuotW);
+      filler_word_q <= desc_i.bg2 ? ChAddrW'(Bg2Kb - 2) : ChAddrW'(Bg1Kb - 2);
+    end else if (state_q == StSetup && step_q != '0) begin
+      if (rest_q >= divisor_q) begin
+        rest_q    <= rest_q - divisor_q;
+        k0_q      <= k0_q + (PosW'(desc_q.z) << (step_q - 1'b1));
+        k0_word_q <= k0_word_q | (QuotW'(1) << (step_q - 1'b1));
+      end
+      divisor_q      <= divisor_q >> 1;
+      step_q         <= step_q - 1'b1;
+      filler_end_q   <= PosW'(k_q) - (PosW'(desc_q.z) << 1);
+      filler_start_q <= PosW'(k_q) - PosW'(desc_q.fillers) - (PosW'(desc_q.z) << 1);
+    end
+  end
+
+  // k0 inside the filler gap starts after it, and after a gap at the end of
+  // the buffer at position 0
+  always_comb begin
+    start_pos  = k0_q;
+    start_word = ChAddrW'(k0_word_q);
+    if (k0_q >= filler_start_q && k0_q < filler_end_q) begin
+      start_pos  = filler_end_q;
+      start_word = filler_word_q;
+    end
+    if (start_pos == desc_q.ncb) begin
+      start_pos  = '0;
+      start_word = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Walk: one segment a cycle, inside one beat, one CH word and one region
+  // ===========================================================================
+  assign walking  = (state_q == StHarq || state_q == StChannel) && beat_valid_i;
+  assign boundary = (pos_q < filler_start_q) ? filler_start_q : desc_q.ncb;
+
+  always_comb begin
+    logic [EW-1:0] room;
+    room = EW'(BeatLlrs) - EW'(src_q);
+    if (EW'(desc_q.z - lane_q) < room) room = EW'(desc_q.z - lane_q);
+    if (EW'(boundary - pos_q) < room) room = EW'(boundary - pos_q);
+    if (left_q < room) room = left_q;
+    count = CntW'(room);
+  end
+
+  // next position: the filler gap is skipped and the end of the buffer wraps
+  always_comb begin
+    pos_step  = pos_q + PosW'(count);
+    pos_next  = pos_step;
+    word_next = word_q;
+    lane_next = lane_q + ZW'(count);
+    wrap_next = 1'b0;
+    if (lane_next == desc_q.z) begin
+      word_next = word_q + 1'b1;
+      lane_next = '0;
+    end
+    if (pos_step == filler_start_q) begin
+      pos_next  = filler_end_q;
+      word_next = filler_word_q;
+      lane_next = '0;
+    end
+    if (pos_next == desc_q.ncb) begin
+      pos_next  = '0;
+      word_next = '0;
+      lane_next = '0;
+      wrap_next = 1'b1;
+    end
+  end
+
+  assign section_done = (left_q == EW'(count));
+  assign beat_done = section_done || (32'(src_q) + 32'(count) == BeatLlrs);
+
+  // A segment joins the assembly of its word within one pass of the buffer.
+  // Any other segment closes the assembly, which waits for a free port.
+  assign merge = asm_valid_q && (asm_word_q == word_q) && !wrapped_q;
+  assign segment = walking && (!asm_valid_q || merge || !fl_read_q);
+  assign flush = (segment && asm_valid_q && !merge)
+                 || (state_q == StDrain && asm_valid_q && !fl_read_q);
+  assign beat_ready_o = segment && beat_done;
+
+  always_ff @(posedge clk_i) begin
+    if (setup_done) begin
+      pos_q     <= desc_q.harq_in ? '0 : start_pos;
+      word_q    <= desc_q.harq_in ? '0 : start_word;
+      lane_q    <= '0;
+      src_q     <= '0;
+      left_q    <= desc_q.harq_in ? EW'(desc_q.ncb - PosW'(desc_q.fillers)) : desc_q.e;
+      wrapped_q <= 1'b0;
+    end else if (segment) begin
+      if (section_done && state_q == StHarq) begin
+        pos_q     <= start_pos;
+        word_q    <= start_word;
+        lane_q    <= '0;
+        src_q     <= '0;
+        left_q    <= desc_q.e;
+        wrapped_q <= 1'b1;
+      end else begin
+        pos_q     <= pos_next;
+        word_q    <= word_next;
+        lane_q    <= lane_next;
+        src_q     <= beat_done ? '0 : src_q + SrcW'(count);
+        left_q    <= left_q - EW'(count);
+        wrapped_q <= wrap_next;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Placement: LLRs src to src + count - 1 of the beat into lanes lane and up
+  // ===========================================================================
+  assign beat = beat_data_i;
+
+  for (genvar level = 0; level <= SrcW; level++) begin : g_src
+    localparam int unsigned Step = (1 << level) >> 1;
+    beat_t stage;
+
+    if (level == 0) begin : g_input
+      assign stage = beat;
+    end else begin : g_shift
+      for (genvar llr = 0; llr < BeatLlrs; llr++) begin : g_llr
+        if (llr + Step < BeatLlrs) begin : g_take
+          assign stage[llr] = src_q[level-1] ? g_src[level-1].stage[llr+Step]
+                                             : g_src[level-1].stage[llr];
+        end else begin : g_fill
+          assign stage[llr] = src_q[level-1] ? '0 : g_src[level-1].stage[llr];
+        end
+      end
+    end
+  end
+
+  assign from_src = g_src[SrcW].stage;
+
+  for (genvar level = 0; level <= LaneW; level++) begin : g_lane
+    localparam int unsigned Step = (1 << level) >> 1;
+    logic [LlrW-1:0] stage[ZMax];
+
+    for (genvar lane = 0; lane < ZMax; lane++) begin : g_shift
+      if (level == 0) begin : g_input
+        if (lane < BeatLlrs) begin : g_llr
+          assign stage[lane] = from_src[lane];
+        end else begin : g_zero
+          assign stage[lane] = '0;
+        end
+      end else if (lane >= Step) begin : g_take
+        assign stage[lane] = lane_q[level-1] ? g_lane[level-1].stage[lane-Step]
+                                             : g_lane[level-1].stage[lane];
+      end else begin : g_fill
+        assign stage[lane] = lane_q[level-1] ? '0 : g_lane[level-1].stage[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < ZMax; lane++) begin : g_place
+    assign placed[lane] = g_lane[LaneW].stage[lane];
+    assign placed_mask[lane] = (ZW'(lane) >= lane_q) && (ZW'(lane) < lane_q + ZW'(count));
+  end
+
+  // ===========================================================================
+  // Assembly and read-modify-write of CH
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_valid_q <= 1'b0;
+      fl_read_q   <= 1'b0;
+      fl_write_q  <= 1'b0;
+      ch_init_q   <= '0;
+    end else begin
+      fl_read_q  <= flush;
+      fl_write_q <= fl_read_q;
+      if (state_q == StIdle && start_i) begin
+        ch_init_q <= '0;
+      end else if (fl_write_q) begin
+        ch_init_q[fl_word_q] <= 1'b1;
+      end
+      if (segment) begin
+        asm_valid_q <= 1'b1;
+      end else if (flush) begin
+        asm_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flush) begin
+      fl_word_q <= asm_word_q;
+      fl_mask_q <= asm_mask_q;
+      fl_data_q <= asm_data_q;
+    end
+    if (segment) begin
+      asm_word_q <= word_q;
+      for (int lane = 0; lane < ZMax; lane++) begin
+        if (placed_mask[lane]) begin
+          asm_data_q[lane] <= placed[lane];
+        end else if (!merge) begin
+          asm_data_q[lane] <= '0;
+        end
+      end
+      asm_mask_q <= merge ? (asm_mask_q | placed_mask) : placed_mask;
+    end
+  end
+
+  // a word never written reads as zero
+  assign ch_base = ch_init_q[fl_word_q] ? ch_rdata_i : '0;
+
+  for (genvar lane = 0; lane < ZMax; lane++) begin : g_sum
+    logic signed [LlrW:0] sum;
+    assign sum = LlrW'(signed'(ch_base[lane])) + (LlrW + 1)'(signed'(fl_data_q[lane]));
+    always_comb begin
+      if (!fl_mask_q[lane]) begin
+        fl_sum[lane] = ch_base[lane];
+      end else if (sum > (LlrW + 1)'(LlrMax)) begin
+        fl_sum[lane] = LlrW'(LlrMax);
+      end else if (sum < -(LlrW + 1)'(LlrMax)) begin
+        fl_sum[lane] = LlrW'(-LlrMax);
+      end else begin
+        fl_sum[lane] = sum[LlrW-1:0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // APP initialization: punctured columns at 0, fillers at the largest value
+  // ===========================================================================
+  assign app_issue = (state_q == StApp) && (col_q < ColW'(Bg1Cols));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_valid_q <= 1'b0;
+    end else begin
+      app_valid_q <= app_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StDrain) begin
+      col_q      <= '0;
+      col_base_q <= '0;
+    end else if (app_issue) begin
+      col_q      <= col_q + 1'b1;
+      col_base_q <= col_base_q + BaseW'(desc_q.z);
+    end
+    if (app_issue) begin
+      app_col_q     <= col_q;
+      app_base_q    <= col_base_q;
+      app_from_ch_q <= (col_q >= ColW'(2)) && ch_init_q[ChAddrW'(col_q-ColW'(2))];
+    end
+  end
+
+  for (genvar lane = 0; lane < ZMax; lane++) begin : g_app
+    logic [BaseW-1:0] bit_index;
+    assign bit_index = app_base_q + BaseW'(lane);
+    always_comb begin
+      if (ZW'(lane) >= desc_q.z || app_col_q < ColW'(2)) begin
+        app_word[lane] = '0;
+      end else if (bit_index >= BaseW'(k_q) - BaseW'(desc_q.fillers) && bit_index < BaseW'(k_q)) begin
+        app_word[lane] = AppW'(AppMax);
+      end else if (app_from_ch_q) begin
+        app_word[lane] = AppW'(signed'(ch_rdata_i[lane*LlrW+:LlrW]));
+      end else begin
+        app_word[lane] = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+  always_comb begin
+    ch_req_o   = 1'b0;
+    ch_we_o    = 1'b0;
+    ch_addr_o  = fl_word_q;
+    ch_wdata_o = fl_sum;
+    if (fl_read_q) begin
+      ch_req_o = 1'b1;
+    end else if (fl_write_q) begin
+      ch_req_o = 1'b1;
+      ch_we_o  = 1'b1;
+    end else if (app_issue && col_q >= ColW'(2)) begin
+      ch_req_o  = 1'b1;
+      ch_addr_o = ChAddrW'(col_q - ColW'(2));
+    end
+  end
+
+  assign app_wr_en_o   = app_valid_q;
+  assign app_wr_addr_o = app_col_q;
+  assign app_wr_data_o = app_word;
+  assign busy_o        = (state_q != StIdle);
+  assign done_o        = (state_q == StDone);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_count_positive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking |-> count != '0);
+
+  a_position_in_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walking |-> pos_q < desc_q.ncb && !(pos_q >= filler_start_q && pos_q < filler_end_q));
+
+  a_word_matches_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walking |-> 32'(word_q) * 32'(desc_q.z) + 32'(lane_q) == 32'(pos_q));
+
+  // each lane of an assembly is written once
+  a_lane_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      segment && merge |-> (asm_mask_q & placed_mask) == '0);
+
+  a_port_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fl_read_q && fl_write_q));
+
+  a_no_flush_in_app :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StApp |-> !fl_read_q && !fl_write_q && !asm_valid_q);
+`endif
+
+endmodule
