@@ -111,6 +111,71 @@ def syndrome_ok(graph, z, codeword, layers=None):
 
 
 # =============================================================================
+# Rate recovery and combining
+# =============================================================================
+
+K0_FRACTIONS = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
+
+
+def k0(graph, rv, ncb, z):
+    """Starting position of Table 5.4.2.1-2."""
+    d = 66 if graph == 1 else 50
+    return (K0_FRACTIONS[graph][rv] * ncb // (d * z)) * z
+
+
+def filler_gap(graph, z, fillers):
+    """Buffer positions of the filler bits, [start, end)."""
+    k = GRAPH[graph]["kb"] * z
+    return k - fillers - 2 * z, k - 2 * z
+
+
+def walk(graph, z, fillers, ncb, rv, count, start=None):
+    """Buffer positions of LLRs 0 to count - 1, from k0 with wrap and gap."""
+    gap_start, gap_end = filler_gap(graph, z, fillers)
+    position = k0(graph, rv, ncb, z) if start is None else start
+    out = []
+    while len(out) < count:
+        if not gap_start <= position < gap_end:
+            out.append(position)
+        position = (position + 1) % ncb
+    return out
+
+
+def combine(graph, z, fillers, ncb, rv, llrs, stored=None):
+    """CH over buffer positions 0 to Ncb - 1, fillers at 0. A stored value
+    is added to zero, so -128 is taken as -127."""
+    ch = np.zeros(ncb, dtype=np.int64)
+    if stored is not None:
+        for position, value in zip(walk(graph, z, fillers, ncb, 0, len(stored), start=0), stored):
+            ch[position] = sat(value, LLR_MAX)
+    for position, value in zip(walk(graph, z, fillers, ncb, rv, len(llrs)), llrs):
+        ch[position] = sat(ch[position] + value, LLR_MAX)
+    return ch
+
+
+def harq_buffer(graph, z, fillers, ncb, ch):
+    """Stored buffer: positions 0 to Ncb - 1 without the fillers."""
+    return [int(ch[p]) for p in walk(graph, z, fillers, ncb, 0, ncb - fillers, start=0)]
+
+
+def ch_words(z, ch, words=66):
+    """CH as column words: word w lane l holds position w Z + l."""
+    out = np.zeros((words, z), dtype=np.int64)
+    out.reshape(-1)[:len(ch)] = ch
+    return out
+
+
+def app_words(graph, z, fillers, ch, words=68):
+    """APP at the start of decoding: punctured columns 0, fillers +511."""
+    out = np.zeros((words, z), dtype=np.int64)
+    flat = out.reshape(-1)
+    flat[2 * z:2 * z + len(ch)] = ch
+    k = GRAPH[graph]["kb"] * z
+    flat[k - fillers:k] = APP_MAX
+    return out
+
+
+# =============================================================================
 # Bit-true decoder
 # =============================================================================
 
