@@ -71,6 +71,8 @@ package mzd_ldpc_pkg;
 
   localparam int unsigned BeatW = 256;
   localparam int unsigned BeatLlrs = BeatW / LlrW;
+  localparam int unsigned SrcW = 5;
+  localparam int unsigned CntW = 6;
   localparam int unsigned TagW = 16;
   localparam int unsigned DestW = 2;
   localparam int unsigned FillerW = 14;

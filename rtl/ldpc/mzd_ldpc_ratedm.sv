@@ -39,8 +39,6 @@ module mzd_ldpc_ratedm
 
   localparam int unsigned PosW = NcbW;
   localparam int unsigned NumW = NcbW + 8;
-  localparam int unsigned SrcW = $clog2(BeatLlrs);
-  localparam int unsigned CntW = SrcW + 1;
   localparam int unsigned QuotW = 6;
   localparam int unsigned LaneW = $clog2(ZMax + 1);
   localparam int unsigned BaseW = PosW + 2;
@@ -79,22 +77,18 @@ module mzd_ldpc_ratedm
   logic           [ChAddrW-1:0]           start_word;
 
   // walk
-  logic           [   PosW-1:0]           pos_q;
+  logic                                   walking;
+  logic                                   walk_load;
+  logic           [   PosW-1:0]           load_pos;
+  logic           [ChAddrW-1:0]           load_word;
+  logic           [     EW-1:0]           load_count;
   logic           [ChAddrW-1:0]           word_q;
   logic           [     ZW-1:0]           lane_q;
   logic           [   SrcW-1:0]           src_q;
-  logic           [     EW-1:0]           left_q;
-  logic                                   wrapped_q;
-  logic                                   walking;
-  logic           [   PosW-1:0]           boundary;
   logic           [   CntW-1:0]           count;
-  logic           [   PosW-1:0]           pos_step;
-  logic           [   PosW-1:0]           pos_next;
-  logic           [ChAddrW-1:0]           word_next;
-  logic           [     ZW-1:0]           lane_next;
-  logic                                   wrap_next;
   logic                                   beat_done;
   logic                                   section_done;
+  logic                                   new_pass;
   logic                                   segment;
 
   // placement of a segment into a CH word
@@ -222,81 +216,51 @@ module mzd_ldpc_ratedm
   end
 
   // ===========================================================================
-  // Walk: one segment a cycle, inside one beat, one CH word and one region
+  // Walk: the stored buffer from position 0, then the channel LLRs from k0
   // ===========================================================================
-  assign walking  = (state_q == StHarq || state_q == StChannel) && beat_valid_i;
-  assign boundary = (pos_q < filler_start_q) ? filler_start_q : desc_q.ncb;
+  assign walking   = (state_q == StHarq || state_q == StChannel) && beat_valid_i;
+  assign walk_load = setup_done || (segment && section_done && state_q == StHarq);
 
   always_comb begin
-    logic [EW-1:0] room;
-    room = EW'(BeatLlrs) - EW'(src_q);
-    if (EW'(desc_q.z - lane_q) < room) room = EW'(desc_q.z - lane_q);
-    if (EW'(boundary - pos_q) < room) room = EW'(boundary - pos_q);
-    if (left_q < room) room = left_q;
-    count = CntW'(room);
-  end
-
-  // next position: the filler gap is skipped and the end of the buffer wraps
-  always_comb begin
-    pos_step  = pos_q + PosW'(count);
-    pos_next  = pos_step;
-    word_next = word_q;
-    lane_next = lane_q + ZW'(count);
-    wrap_next = 1'b0;
-    if (lane_next == desc_q.z) begin
-      word_next = word_q + 1'b1;
-      lane_next = '0;
-    end
-    if (pos_step == filler_start_q) begin
-      pos_next  = filler_end_q;
-      word_next = filler_word_q;
-      lane_next = '0;
-    end
-    if (pos_next == desc_q.ncb) begin
-      pos_next  = '0;
-      word_next = '0;
-      lane_next = '0;
-      wrap_next = 1'b1;
+    load_pos   = start_pos;
+    load_word  = start_word;
+    load_count = desc_q.e;
+    if (setup_done && desc_q.harq_in) begin
+      load_pos   = '0;
+      load_word  = '0;
+      load_count = EW'(desc_q.ncb - PosW'(desc_q.fillers));
     end
   end
 
-  assign section_done = (left_q == EW'(count));
-  assign beat_done = section_done || (32'(src_q) + 32'(count) == BeatLlrs);
+  mzd_ldpc_walk u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .z_i           (desc_q.z),
+      .ncb_i         (desc_q.ncb),
+      .gap_start_i   (filler_start_q),
+      .gap_end_i     (filler_end_q),
+      .gap_end_word_i(filler_word_q),
+      .load_i        (walk_load),
+      .load_pos_i    (load_pos),
+      .load_word_i   (load_word),
+      .load_count_i  (load_count),
+      .step_i        (segment),
+      .word_o        (word_q),
+      .lane_o        (lane_q),
+      .offset_o      (src_q),
+      .count_o       (count),
+      .beat_done_o   (beat_done),
+      .section_done_o(section_done),
+      .new_pass_o    (new_pass)
+  );
 
   // A segment joins the assembly of its word within one pass of the buffer.
   // Any other segment closes the assembly, which waits for a free port.
-  assign merge = asm_valid_q && (asm_word_q == word_q) && !wrapped_q;
+  assign merge = asm_valid_q && (asm_word_q == word_q) && !new_pass;
   assign segment = walking && (!asm_valid_q || merge || !fl_read_q);
   assign flush = (segment && asm_valid_q && !merge)
                  || (state_q == StDrain && asm_valid_q && !fl_read_q);
   assign beat_ready_o = segment && beat_done;
-
-  always_ff @(posedge clk_i) begin
-    if (setup_done) begin
-      pos_q     <= desc_q.harq_in ? '0 : start_pos;
-      word_q    <= desc_q.harq_in ? '0 : start_word;
-      lane_q    <= '0;
-      src_q     <= '0;
-      left_q    <= desc_q.harq_in ? EW'(desc_q.ncb - PosW'(desc_q.fillers)) : desc_q.e;
-      wrapped_q <= 1'b0;
-    end else if (segment) begin
-      if (section_done && state_q == StHarq) begin
-        pos_q     <= start_pos;
-        word_q    <= start_word;
-        lane_q    <= '0;
-        src_q     <= '0;
-        left_q    <= desc_q.e;
-        wrapped_q <= 1'b1;
-      end else begin
-        pos_q     <= pos_next;
-        word_q    <= word_next;
-        lane_q    <= lane_next;
-        src_q     <= beat_done ? '0 : src_q + SrcW'(count);
-        left_q    <= left_q - EW'(count);
-        wrapped_q <= wrap_next;
-      end
-    end
-  end
 
   // ===========================================================================
   // Placement: LLRs src to src + count - 1 of the beat into lanes lane and up
@@ -484,17 +448,6 @@ module mzd_ldpc_ratedm
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_count_positive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walking |-> count != '0);
-
-  a_position_in_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walking |-> pos_q < desc_q.ncb && !(pos_q >= filler_start_q && pos_q < filler_end_q));
-
-  a_word_matches_position :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walking |-> 32'(word_q) * 32'(desc_q.z) + 32'(lane_q) == 32'(pos_q));
-
   // each lane of an assembly is written once
   a_lane_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -256,15 +256,7 @@ module tb_ldpc_ratedm;
         while (!done) begin
           @(posedge clk);
           if (cycle > limit)
-            $fatal(
-                1,
-                "FAIL %s: watchdog, no done in %0d cycles (state %0d left %0d pos %0d)",
-                block.name,
-                WatchdogCycles,
-                u_dut.state_q,
-                u_dut.left_q,
-                u_dut.pos_q
-            );
+            $fatal(1, "FAIL %s: watchdog, no done in %0d cycles", block.name, WatchdogCycles);
         end
       end
     join
