@@ -8,4 +8,5 @@ rtl/ldpc/mzd_ldpc_cnu.sv
 rtl/ldpc/mzd_ldpc_seq.sv
 rtl/ldpc/mzd_ldpc_core.sv
 rtl/ldpc/mzd_ldpc_walk.sv
+rtl/ldpc/mzd_ldpc_k0.sv
 rtl/ldpc/mzd_ldpc_ratedm.sv

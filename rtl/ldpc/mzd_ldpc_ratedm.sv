@@ -14,10 +14,12 @@ module mzd_ldpc_ratedm
     input logic rst_ni,
 
     // block
-    input  logic           start_i,
-    input  mzd_ldpc_desc_t desc_i,
-    output logic           busy_o,
-    output logic           done_o,
+    input  logic                         start_i,
+    input  mzd_ldpc_desc_t               desc_i,
+    output logic                         busy_o,
+    output logic                         done_o,
+    // CH words written by the block, the others read as zero
+    output logic           [ChWords-1:0] ch_written_o,
 
     // LLR beats: the stored buffer with HARQ_IN, then the channel LLRs
     input  logic             beat_valid_i,
@@ -38,8 +40,6 @@ module mzd_ldpc_ratedm
 );
 
   localparam int unsigned PosW = NcbW;
-  localparam int unsigned NumW = NcbW + 8;
-  localparam int unsigned QuotW = 6;
   localparam int unsigned LaneW = $clog2(ZMax + 1);
   localparam int unsigned BaseW = PosW + 2;
 
@@ -66,12 +66,10 @@ module mzd_ldpc_ratedm
   logic           [   PosW-1:0]           filler_end_q;
   logic           [ChAddrW-1:0]           filler_word_q;
 
-  // k0 by restoring division
-  logic           [   NumW-1:0]           rest_q;
-  logic           [   NumW-1:0]           divisor_q;
+  // k0
   logic           [   PosW-1:0]           k0_q;
-  logic           [  QuotW-1:0]           k0_word_q;
-  logic           [        3:0]           step_q;
+  logic           [ChAddrW-1:0]           k0_word_q;
+  logic                                   k0_done;
   logic                                   setup_done;
   logic           [   PosW-1:0]           start_pos;
   logic           [ChAddrW-1:0]           start_word;
@@ -126,31 +124,6 @@ module mzd_ldpc_ratedm
   // ===========================================================================
   // Block set-up
   // ===========================================================================
-  // k0 = floor(n * Ncb / (d * Z)) * Z of Table 5.4.2.1-2: every quotient bit
-  // of n * Ncb / (d * Z) adds Z shifted by that bit
-  function automatic logic [NumW-1:0] k0_numerator(logic bg2, logic [1:0] rv, logic [PosW-1:0] ncb);
-    logic [NumW-1:0] value;
-    value = NumW'(ncb);
-    unique case ({
-      bg2, rv
-    })
-      3'b001:  return (value << 4) + value;
-      3'b010:  return (value << 5) + value;
-      3'b011:  return (value << 5) + (value << 4) + (value << 3);
-      3'b101:  return (value << 3) + (value << 2) + value;
-      3'b110:  return (value << 4) + (value << 3) + value;
-      3'b111:  return (value << 5) + (value << 3) + (value << 1) + value;
-      default: return '0;
-    endcase
-  endfunction
-
-  // d Z, 66 Z or 50 Z
-  function automatic logic [NumW-1:0] k0_divisor(logic bg2, logic [ZW-1:0] z);
-    logic [NumW-1:0] value;
-    value = NumW'(z);
-    return bg2 ? (value << 5) + (value << 4) + (value << 1) : (value << 6) + (value << 1);
-  endfunction
-
   // K, 22 Z or 10 Z
   function automatic logic [KW-1:0] k_of(logic bg2, logic [ZW-1:0] z);
     logic [KW-1:0] value;
@@ -158,7 +131,20 @@ module mzd_ldpc_ratedm
     return bg2 ? (value << 3) + (value << 1) : (value << 4) + (value << 2) + (value << 1);
   endfunction
 
-  assign setup_done = (state_q == StSetup) && (step_q == '0);
+  assign setup_done = (state_q == StSetup) && k0_done;
+
+  mzd_ldpc_k0 u_k0 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(state_q == StIdle && start_i),
+      .bg2_i  (desc_i.bg2),
+      .rv_i   (desc_i.rv),
+      .ncb_i  (desc_i.ncb),
+      .z_i    (desc_i.z),
+      .done_o (k0_done),
+      .k0_o   (k0_q),
+      .word_o (k0_word_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,20 +167,8 @@ module mzd_ldpc_ratedm
     if (state_q == StIdle && start_i) begin
       desc_q        <= desc_i;
       k_q           <= k_of(desc_i.bg2, desc_i.z);
-      rest_q        <= k0_numerator(desc_i.bg2, desc_i.rv, desc_i.ncb);
-      divisor_q     <= k0_divisor(desc_i.bg2, desc_i.z) << (QuotW - 1);
-      k0_q          <= '0;
-      k0_word_q     <= '0;
-      step_q        <= 4'(QuotW);
       filler_word_q <= desc_i.bg2 ? ChAddrW'(Bg2Kb - 2) : ChAddrW'(Bg1Kb - 2);
-    end else if (state_q == StSetup && step_q != '0) begin
-      if (rest_q >= divisor_q) begin
-        rest_q    <= rest_q - divisor_q;
-        k0_q      <= k0_q + (PosW'(desc_q.z) << (step_q - 1'b1));
-        k0_word_q <= k0_word_q | (QuotW'(1) << (step_q - 1'b1));
-      end
-      divisor_q      <= divisor_q >> 1;
-      step_q         <= step_q - 1'b1;
+    end else if (state_q == StSetup) begin
       filler_end_q   <= PosW'(k_q) - (PosW'(desc_q.z) << 1);
       filler_start_q <= PosW'(k_q) - PosW'(desc_q.fillers) - (PosW'(desc_q.z) << 1);
     end
@@ -204,7 +178,7 @@ module mzd_ldpc_ratedm
   // the buffer at position 0
   always_comb begin
     start_pos  = k0_q;
-    start_word = ChAddrW'(k0_word_q);
+    start_word = k0_word_q;
     if (k0_q >= filler_start_q && k0_q < filler_end_q) begin
       start_pos  = filler_end_q;
       start_word = filler_word_q;
@@ -442,6 +416,7 @@ module mzd_ldpc_ratedm
   assign app_wr_addr_o = app_col_q;
   assign app_wr_data_o = app_word;
   assign busy_o        = (state_q != StIdle);
+  assign ch_written_o  = ch_init_q;
   assign done_o        = (state_q == StDone);
 
   // ===========================================================================

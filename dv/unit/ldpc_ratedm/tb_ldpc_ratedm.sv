@@ -66,6 +66,7 @@ module tb_ldpc_ratedm;
       .desc_i       (desc),
       .busy_o       (busy),
       .done_o       (done),
+      .ch_written_o (),
       .beat_valid_i (beat_valid),
       .beat_data_i  (beat_data),
       .beat_ready_o (beat_ready),

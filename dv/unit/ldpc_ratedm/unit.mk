@@ -11,6 +11,7 @@ RATEDM_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
               rtl/common/mzd_ram_sp.sv \
               rtl/common/mzd_ram_1r1w.sv \
               rtl/ldpc/mzd_ldpc_walk.sv \
+              rtl/ldpc/mzd_ldpc_k0.sv \
               rtl/ldpc/mzd_ldpc_ratedm.sv
 RATEDM_TB  := dv/unit/ldpc_ratedm/tb_ldpc_ratedm.sv
 CASE_GEN   := dv/unit/ldpc_ratedm/gen_ratedm_cases.py dv/model/ldpc_model.py
