@@ -10,3 +10,4 @@ rtl/ldpc/mzd_ldpc_core.sv
 rtl/ldpc/mzd_ldpc_walk.sv
 rtl/ldpc/mzd_ldpc_k0.sv
 rtl/ldpc/mzd_ldpc_ratedm.sv
+rtl/ldpc/mzd_ldpc_egress.sv
