@@ -176,6 +176,69 @@ def app_words(graph, z, fillers, ch, words=68):
 
 
 # =============================================================================
+# Output packets
+# =============================================================================
+
+CRC_POLYS = {1: (0x864CFB, 24), 2: (0x800063, 24), 3: (0x1021, 16)}
+STATUS = {"iterations": 16, "parity": 21, "crc_ok": 22, "desc": 24, "length": 25, "k": 32}
+
+
+def crc_remainder(bits, kind):
+    """Remainder of the bits, first bit the highest power, from zero."""
+    poly, width = CRC_POLYS[kind]
+    crc = 0
+    for bit in bits:
+        feedback = ((crc >> (width - 1)) & 1) ^ int(bit)
+        crc = ((crc << 1) & ((1 << width) - 1)) ^ (poly if feedback else 0)
+    return crc
+
+
+def hard_bits(app, z, k_info):
+    """Hard decisions of codeword bits 0 to K' - 1, 1 where APP is negative."""
+    flat = np.asarray(app)[:, :z].reshape(-1)
+    return (flat[:k_info] < 0).astype(np.int64)
+
+
+def status_beat(tag, iterations=0, parity=0, crc_ok=0, desc=0, length=0, k_info=0):
+    value = tag & 0xFFFF
+    value |= iterations << STATUS["iterations"]
+    value |= parity << STATUS["parity"]
+    value |= crc_ok << STATUS["crc_ok"]
+    value |= desc << STATUS["desc"]
+    value |= length << STATUS["length"]
+    value |= k_info << STATUS["k"]
+    return value
+
+
+def bit_beats(bits):
+    """Bit i of the sequence in bit i mod 256 of beat i / 256."""
+    beats = []
+    for start in range(0, len(bits), 256):
+        value = 0
+        for index, bit in enumerate(bits[start:start + 256]):
+            value |= int(bit) << index
+        beats.append(value)
+    return beats
+
+
+def llr_beats(values):
+    """LLR i in byte i mod 32 of beat i / 32."""
+    beats = []
+    for start in range(0, len(values), 32):
+        value = 0
+        for index, llr in enumerate(values[start:start + 32]):
+            value |= (int(llr) & 0xFF) << (8 * index)
+        beats.append(value)
+    return beats
+
+
+def soft_llrs(graph, z, fillers, ncb, rv, e, app, ch):
+    """sat8(APP - CH) of the positions of e_k, repeated positions repeated."""
+    flat = np.asarray(app)[:, :z].reshape(-1)
+    return [int(sat(flat[p + 2 * z] - ch[p], LLR_MAX)) for p in walk(graph, z, fillers, ncb, rv, e)]
+
+
+# =============================================================================
 # Bit-true decoder
 # =============================================================================
 
