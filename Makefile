@@ -6,9 +6,9 @@ BUILD      ?= build
 PYTHON     ?= python3
 RTL_F      := rtl/mzd.f
 TOP        := mzd_top
-# the LDPC decoder, so far the units built, each read as a top
+# the LDPC decoder, so far its decode path below the input port and registers
 LDPC_F     := rtl/mzd_ldpc.f
-LDPC_TOPS  := mzd_ldpc_core mzd_ldpc_ratedm mzd_ldpc_egress
+LDPC_TOPS  := mzd_ldpc_decode
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qam accuracy_64qam \

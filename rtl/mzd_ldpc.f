@@ -11,3 +11,5 @@ rtl/ldpc/mzd_ldpc_walk.sv
 rtl/ldpc/mzd_ldpc_k0.sv
 rtl/ldpc/mzd_ldpc_ratedm.sv
 rtl/ldpc/mzd_ldpc_egress.sv
+rtl/ldpc/mzd_ldpc_banks.sv
+rtl/ldpc/mzd_ldpc_decode.sv
