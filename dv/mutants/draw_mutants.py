@@ -19,12 +19,22 @@ import os
 import re
 import subprocess
 
-UNITS = ["ingress", "sched", "prep", "order", "chol", "tree", "llr", "csr", "ldpc"]
+UNITS = ["ingress", "sched", "prep", "order", "chol", "tree", "llr", "csr", "ldpc", "ldpc_ratedm",
+         "ldpc_egress"]
 UNIT_DIRS = {"order": "engine", "chol": "engine", "tree": "engine"}
 UNIT_TESTS = {unit: f"unit:{unit}" for unit in UNITS}
 # the default build only, where a unit test covers several builds
 UNIT_TESTS.update({"tree": "unit:tree/run-k16", "llr": "unit:llr/run_k16",
-                   "ldpc": "unit:ldpc_core/run-core32"})
+                   "ldpc": "unit:ldpc_core/run-core32", "ldpc_ratedm": "unit:ldpc_ratedm/run-32",
+                   "ldpc_egress": "unit:ldpc_egress/run-32"})
+# units of the LDPC decoder share one folder
+UNIT_FILES = {
+    "ldpc": ["rtl/ldpc/mzd_ldpc_cnu.sv", "rtl/ldpc/mzd_ldpc_core.sv", "rtl/ldpc/mzd_ldpc_seq.sv",
+             "rtl/ldpc/mzd_ldpc_shift.sv"],
+    "ldpc_ratedm": ["rtl/ldpc/mzd_ldpc_k0.sv", "rtl/ldpc/mzd_ldpc_ratedm.sv",
+                    "rtl/ldpc/mzd_ldpc_walk.sv"],
+    "ldpc_egress": ["rtl/ldpc/mzd_ldpc_egress.sv"],
+}
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -59,6 +69,8 @@ def is_control(text):
 
 
 def unit_files(unit):
+    if unit in UNIT_FILES:
+        return UNIT_FILES[unit]
     folder = os.path.join("rtl", UNIT_DIRS.get(unit, unit))
     names = sorted(os.listdir(folder))
     prefix = f"mzd_{unit}"
@@ -105,8 +117,8 @@ def candidates(unit, since=None):
                 if changed is not None and number not in changed:
                     continue
                 # operators of an assignment's right side only, outside bit selects
-                assign = re.match(r"^\s*(assign\s+|if\s*\([^;]*?\)\s*)?[\w\[\]\.:'+\-\s]*?(<=|=)(?!=)",
-                                  text)
+                assign = re.match(r"^\s*(\w+:\s*)?(assign\s+|if\s*\([^;]*?\)\s*)?"
+                                  r"[\w\[\]\.:'+\-\s]*?(<=|=)(?!=)", text)
                 start = assign.end() if assign else 0
                 masked = re.sub(r"\[[^\]]*\]", lambda hit: " " * len(hit.group(0)), text)
                 for pattern, replacement in OPERATORS:
