@@ -553,6 +553,10 @@ module mzd_ldpc_core
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StIdle |-> pending_q == '0 && reserved_q == '0 && !meta_valid);
 
+  a_shifts_below_z :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s1_valid_q |-> s1_q.shift < z_q) and (w2_valid_q |-> w2_inverse_q < z_q));
+
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
 `endif

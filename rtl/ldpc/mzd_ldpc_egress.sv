@@ -26,6 +26,12 @@ module mzd_ldpc_egress
     output logic                         busy_o,
     output logic                         done_o,
 
+    // each status beat sent, for the counters
+    output logic             status_valid_o,
+    output logic             status_error_o,
+    output logic             status_failed_o,
+    output logic [IterW-1:0] status_iterations_o,
+
     // APP and CH words of the bank, read only
     output logic                app_rd_en_o,
     output logic [    ColW-1:0] app_rd_addr_o,
@@ -106,6 +112,7 @@ module mzd_ldpc_egress
   logic           [    FillW-1:0] fill_q;
   logic           [     ZMax-1:0] hard;
   logic           [    PackW-1:0] appended;
+  logic           [    FillW-1:0] pad_bits;
   logic                           chunk_ready;
   logic                           tail_ready;
   logic                           consume;
@@ -269,15 +276,23 @@ module mzd_ldpc_egress
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == StIdle && start_i) begin
-      col_q <= '0;
+  // the zeros ahead of the CRC pass: (256 - K' mod 256) mod 256, the low byte of -K'
+  assign pad_bits = FillW'(8'(KW'(0) - (k_of(desc_i.bg2, desc_i.z) - KW'(desc_i.fillers))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_q           <= '0;
+      col_count_q     <= '0;
+      col_bits_left_q <= '0;
+      pack_q          <= '0;
+      fill_q          <= '0;
+      crc_q           <= '0;
+    end else if (state_q == StIdle && start_i) begin
+      col_q           <= '0;
       col_bits_left_q <= k_of(desc_i.bg2, desc_i.z) - KW'(desc_i.fillers);
-      pack_q <= '0;
-      fill_q <= FillW'((BeatW - 32'(k_of(
-          desc_i.bg2, desc_i.z
-      ) - KW'(desc_i.fillers)) % BeatW) % BeatW);
-      crc_q <= '0;
+      pack_q          <= '0;
+      fill_q          <= pad_bits;
+      crc_q           <= '0;
     end else if (status_push) begin
       col_q           <= '0;
       col_bits_left_q <= k_info_q;
@@ -494,8 +509,14 @@ module mzd_ldpc_egress
     axis_req_o.tlast  = out_head.last;
   end
 
-  assign busy_o = (state_q != StIdle);
-  assign done_o = (state_q == StDone) && !seg_valid_q;
+  // a block fails on PARITY, or on its CRC where it has one
+  assign status_valid_o      = status_push;
+  assign status_error_o      = error_block;
+  assign status_failed_o     = !parity_q || (desc_q.crc != CrcNone && !crc_ok);
+  assign status_iterations_o = iterations_q;
+
+  assign busy_o              = (state_q != StIdle);
+  assign done_o              = (state_q == StDone) && !seg_valid_q;
 
   // ===========================================================================
   // Assertions

@@ -78,11 +78,9 @@ module mzd_ldpc_shift #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // A shift of Z or more has no meaning and the merge would drop lanes
-  always_comb begin
-    if (!$isunknown({z_i, shift_i}) && z_i != '0) begin
-      a_shift_below_z : assert final (shift_i < z_i);
-    end
+  // shifts of Z or more have no meaning; the core checks its shifts
+  initial begin
+    a_lanes_fit : assert (Lanes < (1 << ShiftW));
   end
 `endif
 

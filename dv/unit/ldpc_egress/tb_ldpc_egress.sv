@@ -68,25 +68,29 @@ module tb_ldpc_egress;
   mzd_ldpc_egress #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .start_i       (start),
-      .desc_i        (desc),
-      .iterations_i  (iterations),
-      .parity_i      (parity),
-      .desc_error_i  (desc_error),
-      .length_error_i(length_error),
-      .ch_written_i  (written),
-      .busy_o        (busy),
-      .done_o        (done),
-      .app_rd_en_o   (app_rd_en),
-      .app_rd_addr_o (app_rd_addr),
-      .app_rd_data_i (app_rd_data),
-      .ch_req_o      (ch_req),
-      .ch_addr_o     (ch_addr),
-      .ch_rdata_i    (ch_rdata),
-      .axis_req_o    (axis_req),
-      .axis_rsp_i    (axis_rsp)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .start_i            (start),
+      .desc_i             (desc),
+      .iterations_i       (iterations),
+      .parity_i           (parity),
+      .desc_error_i       (desc_error),
+      .length_error_i     (length_error),
+      .ch_written_i       (written),
+      .busy_o             (busy),
+      .done_o             (done),
+      .status_valid_o     (),
+      .status_error_o     (),
+      .status_failed_o    (),
+      .status_iterations_o(),
+      .app_rd_en_o        (app_rd_en),
+      .app_rd_addr_o      (app_rd_addr),
+      .app_rd_data_i      (app_rd_data),
+      .ch_req_o           (ch_req),
+      .ch_addr_o          (ch_addr),
+      .ch_rdata_i         (ch_rdata),
+      .axis_req_o         (axis_req),
+      .axis_rsp_i         (axis_rsp)
   );
 
   mzd_ram_1r1w #(

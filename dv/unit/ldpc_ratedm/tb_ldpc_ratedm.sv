@@ -248,9 +248,12 @@ module tb_ldpc_ratedm;
     desc.harq_in = block.harq_in[0];
     start_cycle  = cycle;
     limit        = cycle + WatchdogCycles;
+    if (busy) fail($sformatf("%s: busy before the start", block.name));
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    @(negedge clk);
+    if (!busy) fail($sformatf("%s: not busy after the start", block.name));
     fork
       send_beats(index);
       begin
@@ -262,6 +265,8 @@ module tb_ldpc_ratedm;
       end
     join
     busy_cycles += cycle - start_cycle;
+    @(negedge clk);
+    if (busy) fail($sformatf("%s: busy after done", block.name));
     llrs_total += block.e + (block.harq_in ? block.ncb - block.fillers : 0);
     check_words(index);
   endtask
