@@ -6,9 +6,9 @@ BUILD      ?= build
 PYTHON     ?= python3
 RTL_F      := rtl/mzd.f
 TOP        := mzd_top
-# the LDPC decoder, so far its decode path below the input port and registers
+# the LDPC decoder
 LDPC_F     := rtl/mzd_ldpc.f
-LDPC_TOPS  := mzd_ldpc_decode
+LDPC_TOP   := mzd_ldpc_top
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qam accuracy_64qam \
@@ -43,8 +43,8 @@ lint:
 	$(foreach b,$(BUILDS),slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build \
 	    $(subst -G,-G ,$(call build_args,$(b))) &&) true
 	$(foreach w,$(LAYOUT_WRAPPERS),slang --quiet -f $(RTL_F) syn/$(w).sv --top $(w) &&) true
-	$(foreach t,$(LDPC_TOPS),verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(t) &&) true
-	$(foreach t,$(LDPC_TOPS),slang --quiet -f $(LDPC_F) --top $(t) &&) true
+	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(LDPC_TOP)
+	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -81,7 +81,7 @@ coverage:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	$(foreach t,$(LDPC_TOPS),LDPC_TOP=$(t) yosys -q -l $(BUILD)/elab/yosys_$(t).log -s syn/elab_ldpc.ys &&) true
+	yosys -q -l $(BUILD)/elab/yosys_ldpc.log -s syn/elab_ldpc.ys
 
 # -----------------------------------------------------------------------------
 # Formal

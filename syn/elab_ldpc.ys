@@ -1,8 +1,8 @@
 # =============================================================================
 # elab_ldpc.ys : read the LDPC decoder and check its structure
 # =============================================================================
-# the unit named by LDPC_TOP
-tcl syn/elab_ldpc.tcl
+read_slang -f rtl/mzd_ldpc.f --top mzd_ldpc_top
+hierarchy -top mzd_ldpc_top
 proc
 # no latches, no combinational loops, no undriven or multiply driven nets
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr

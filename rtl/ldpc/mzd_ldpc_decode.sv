@@ -15,19 +15,24 @@ module mzd_ldpc_decode
     input logic clk_i,
     input logic rst_ni,
 
-    // a checked descriptor, then the block's LLR beats
-    input  logic                       desc_valid_i,
-    input  mzd_ldpc_desc_t             desc_i,
-    output logic                       desc_ready_o,
+    // a job per packet: a checked descriptor and the block's LLR beats, or
+    // a descriptor error; a length error arrives while the block fills
+    input  logic                       job_valid_i,
+    input  mzd_ldpc_desc_t             job_desc_i,
+    input  logic                       job_desc_error_i,
+    output logic                       job_ready_o,
     input  logic                       beat_valid_i,
     input  logic           [BeatW-1:0] beat_data_i,
     output logic                       beat_ready_o,
+    input  logic                       length_error_i,
 
     // output stream
     output axis_out_req_t             axis_req_o,
     input  axis_out_rsp_t             axis_rsp_i,
-    output logic                      block_done_o,
-    output logic          [IterW-1:0] block_iterations_o
+    output logic                      status_valid_o,
+    output logic                      status_error_o,
+    output logic                      status_failed_o,
+    output logic          [IterW-1:0] status_iterations_o
 );
 
   localparam int unsigned Banks = 2;
@@ -35,9 +40,16 @@ module mzd_ldpc_decode
   mzd_ldpc_desc_t                desc_q             [Banks];
   logic           [   IterW-1:0] iterations_q       [Banks];
   logic                          parity_q           [Banks];
+  logic                          desc_error_q       [Banks];
+  logic                          length_error_q     [Banks];
   logic                          fill_ptr_q;
   logic                          decode_ptr_q;
   logic                          drain_ptr_q;
+  logic                          skip_fill_q;
+  logic                          skip_core_q;
+  logic                          bank_error;
+  logic                          fill_done;
+  logic                          decode_done;
 
   // rate recovery
   logic                          fill_start;
@@ -84,29 +96,45 @@ module mzd_ldpc_decode
   // ===========================================================================
   // Sequencing: every stage takes the banks in turn
   // ===========================================================================
-  assign fill_start   = desc_valid_i && fill_ready && !ratedm_busy;
-  assign desc_ready_o = fill_start;
-  assign decode_start = decode_ready && !core_busy;
+  // A job with an error passes through its bank without rate recovery or
+  // decoding, so its status keeps its place among the blocks.
+  assign fill_start   = job_valid_i && fill_ready && !ratedm_busy && !skip_fill_q;
+  assign job_ready_o  = fill_start;
+  assign bank_error   = desc_error_q[decode_ptr_q] || length_error_q[decode_ptr_q];
+  assign decode_start = decode_ready && !core_busy && !skip_core_q;
   assign drain_start  = drain_ready && !egress_busy;
+  assign fill_done    = ratedm_done || skip_fill_q;
+  assign decode_done  = core_done || skip_core_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_ptr_q   <= 1'b0;
       decode_ptr_q <= 1'b0;
       drain_ptr_q  <= 1'b0;
+      skip_fill_q  <= 1'b0;
+      skip_core_q  <= 1'b0;
     end else begin
       if (fill_start) fill_ptr_q <= !fill_ptr_q;
-      if (core_done) decode_ptr_q <= !decode_ptr_q;
+      if (decode_done) decode_ptr_q <= !decode_ptr_q;
       if (egress_done) drain_ptr_q <= !drain_ptr_q;
+      skip_fill_q <= fill_start && job_desc_error_i;
+      skip_core_q <= decode_start && bank_error;
     end
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     always_ff @(posedge clk_i) begin
-      if (fill_start && fill_ptr_q == bank) desc_q[bank] <= desc_i;
-      if (core_done && decode_ptr_q == bank) begin
-        iterations_q[bank] <= core_iterations;
-        parity_q[bank]     <= core_parity;
+      if (fill_start && fill_ptr_q == bank) begin
+        desc_q[bank]         <= job_desc_i;
+        desc_error_q[bank]   <= job_desc_error_i;
+        length_error_q[bank] <= 1'b0;
+      end else if (length_error_i && fill_ptr_q != bank) begin
+        // the block filling is the one started last
+        length_error_q[bank] <= 1'b1;
+      end
+      if (decode_done && decode_ptr_q == bank) begin
+        iterations_q[bank] <= skip_core_q ? '0 : core_iterations;
+        parity_q[bank]     <= !skip_core_q && core_parity;
       end
     end
   end
@@ -119,8 +147,8 @@ module mzd_ldpc_decode
   ) u_ratedm (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (fill_start),
-      .desc_i       (desc_i),
+      .start_i      (fill_start && !job_desc_error_i),
+      .desc_i       (job_desc_i),
       .busy_o       (ratedm_busy),
       .done_o       (ratedm_done),
       .ch_written_o (ratedm_written),
@@ -144,7 +172,7 @@ module mzd_ldpc_decode
       .rst_ni             (rst_ni),
       .fill_start_i       (fill_start),
       .fill_ready_o       (fill_ready),
-      .fill_done_i        (ratedm_done),
+      .fill_done_i        (fill_done),
       .fill_written_i     (ratedm_written),
       .fill_ch_req_i      (ratedm_ch_req),
       .fill_ch_we_i       (ratedm_ch_we),
@@ -156,7 +184,7 @@ module mzd_ldpc_decode
       .fill_app_wr_data_i (ratedm_app_wr_data),
       .decode_ready_o     (decode_ready),
       .decode_start_i     (decode_start),
-      .decode_done_i      (core_done),
+      .decode_done_i      (decode_done),
       .core_rd_en_i       (core_rd_en),
       .core_rd_addr_i     (core_rd_addr),
       .core_rd_data_o     (core_rd_data),
@@ -180,7 +208,7 @@ module mzd_ldpc_decode
   ) u_core (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (decode_start),
+      .start_i      (decode_start && !bank_error),
       .desc_i       (desc_q[decode_ptr_q]),
       .busy_o       (core_busy),
       .done_o       (core_done),
@@ -199,34 +227,39 @@ module mzd_ldpc_decode
       .axis_out_req_t(axis_out_req_t),
       .axis_out_rsp_t(axis_out_rsp_t)
   ) u_egress (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (drain_start),
-      .desc_i        (desc_q[drain_ptr_q]),
-      .iterations_i  (iterations_q[drain_ptr_q]),
-      .parity_i      (parity_q[drain_ptr_q]),
-      .desc_error_i  (1'b0),
-      .length_error_i(1'b0),
-      .ch_written_i  (drain_written),
-      .busy_o        (egress_busy),
-      .done_o        (egress_done),
-      .app_rd_en_o   (egress_app_rd_en),
-      .app_rd_addr_o (egress_app_rd_addr),
-      .app_rd_data_i (egress_app_rd_data),
-      .ch_req_o      (egress_ch_req),
-      .ch_addr_o     (egress_ch_addr),
-      .ch_rdata_i    (egress_ch_rdata),
-      .axis_req_o    (axis_req_o),
-      .axis_rsp_i    (axis_rsp_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (drain_start),
+      .desc_i             (desc_q[drain_ptr_q]),
+      .iterations_i       (iterations_q[drain_ptr_q]),
+      .parity_i           (parity_q[drain_ptr_q]),
+      .desc_error_i       (desc_error_q[drain_ptr_q]),
+      .length_error_i     (length_error_q[drain_ptr_q]),
+      .ch_written_i       (drain_written),
+      .busy_o             (egress_busy),
+      .done_o             (egress_done),
+      .status_valid_o     (status_valid_o),
+      .status_error_o     (status_error_o),
+      .status_failed_o    (status_failed_o),
+      .status_iterations_o(status_iterations_o),
+      .app_rd_en_o        (egress_app_rd_en),
+      .app_rd_addr_o      (egress_app_rd_addr),
+      .app_rd_data_i      (egress_app_rd_data),
+      .ch_req_o           (egress_ch_req),
+      .ch_addr_o          (egress_ch_addr),
+      .ch_rdata_i         (egress_ch_rdata),
+      .axis_req_o         (axis_req_o),
+      .axis_rsp_i         (axis_rsp_i)
   );
 
-  assign block_done_o       = core_done;
-  assign block_iterations_o = core_iterations;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_no_beats_for_an_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_fill_q |-> !beat_ready_o);
+
   a_beats_only_while_filling :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_ready_o |-> ratedm_busy);
 

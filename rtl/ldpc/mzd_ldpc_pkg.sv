@@ -162,6 +162,10 @@ package mzd_ldpc_pkg;
 
   localparam int unsigned AxilAddrW = 12;
   localparam int unsigned AxilDataW = 32;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam int unsigned LdpcVersionMajor = 0;
+  localparam int unsigned LdpcVersionMinor = 1;
 
   typedef struct packed {
     logic                   aw_valid;

@@ -53,24 +53,28 @@ module tb_ldpc_decode;
   logic                               beat_ready;
   mzd_ldpc_axis_out_req_t             axis_req;
   mzd_ldpc_axis_out_rsp_t             axis_rsp;
-  logic                               block_done;
-  logic                   [IterW-1:0] block_iterations;
 
   mzd_ldpc_decode #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .desc_valid_i      (desc_valid),
-      .desc_i            (desc),
-      .desc_ready_o      (desc_ready),
-      .beat_valid_i      (beat_valid),
-      .beat_data_i       (beat_data),
-      .beat_ready_o      (beat_ready),
-      .axis_req_o        (axis_req),
-      .axis_rsp_i        (axis_rsp),
-      .block_done_o      (block_done),
-      .block_iterations_o(block_iterations)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .job_valid_i        (desc_valid),
+      .job_desc_i         (desc),
+      .job_desc_error_i   (1'b0),
+      .job_ready_o        (desc_ready),
+      .beat_valid_i       (beat_valid),
+      .beat_data_i        (beat_data),
+      .beat_ready_o       (beat_ready),
+      .length_error_i     (1'b0),
+      .axis_req_o         (axis_req),
+      .axis_rsp_i         (axis_rsp),
+      // verilator lint_off PINCONNECTEMPTY
+      .status_valid_o     (),
+      .status_error_o     (),
+      .status_failed_o    (),
+      .status_iterations_o()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // ===========================================================================
