@@ -1,0 +1,43 @@
+# =============================================================================
+# unit.mk : build and run the LDPC decoder top-level test
+# =============================================================================
+
+BUILD  ?= build/unit/ldpc_top
+PYTHON ?= python3
+include dv/coverage/coverage.mk
+JOBS   ?= $(shell nproc)
+
+TOP_RTL  := $(shell grep -v '^\#' rtl/mzd_ldpc.f)
+TOP_TB   := dv/unit/ldpc_top/tb_ldpc_top.sv
+CASE_GEN := dv/unit/ldpc_top/gen_top_cases.py dv/unit/ldpc_decode/gen_decode_cases.py \
+            dv/model/ldpc_model.py
+
+# Coverage comes from the ZMAX 32 build, as for the core
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
+          -CFLAGS -O0
+
+.PHONY: all run run-32 run-384
+all: run
+run: run-32 run-384
+
+run-32: $(BUILD)/z32/Vtb_ldpc_top $(BUILD)/cases32/packets.txt
+	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +CASE_DIR=$(BUILD)/cases32 \
+	    $(call coverage_file,ldpc_top32)
+
+run-384: $(BUILD)/z384/Vtb_ldpc_top $(BUILD)/cases384/packets.txt
+	$(BUILD)/z384/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +CASE_DIR=$(BUILD)/cases384
+
+$(BUILD)/cases%/packets.txt: $(CASE_GEN)
+	$(PYTHON) dv/unit/ldpc_top/gen_top_cases.py --zmax $* --out $(BUILD)/cases$*
+
+# the register header compiled into the testbench's constants
+$(BUILD)/ldpc_regs.svh: sw/include/mzd_ldpc_regs.h dv/unit/ldpc_top/ldpc_regs_sv.c
+	mkdir -p $(BUILD)
+	$(CC) -O1 -Wall -I sw/include dv/unit/ldpc_top/ldpc_regs_sv.c -o $(BUILD)/ldpc_regs_sv
+	$(BUILD)/ldpc_regs_sv > $@
+
+$(BUILD)/z%/Vtb_ldpc_top: $(TOP_RTL) $(TOP_TB) $(BUILD)/ldpc_regs.svh
+	mkdir -p $(@D)
+	verilator $(VFLAGS) +define+LDPC_ZMAX=$* $(if $(filter 32,$*),$(COVERAGE_FLAGS)) +incdir+$(BUILD) \
+	    --top-module tb_ldpc_top -Mdir $(@D) -f rtl/mzd_ldpc.f $(TOP_TB) > $(@D)/build.log 2>&1 \
+	    || (cat $(@D)/build.log; exit 1)
