@@ -85,7 +85,6 @@ module mzd_ldpc_egress
   logic                           length_error_q;
   logic           [  ChWords-1:0] written_q;
   logic                           error_block;
-  logic           [       KW-1:0] k_q;
   logic           [       KW-1:0] k_info_q;
   logic           [     NcbW-1:0] gap_start_q;
   logic           [     NcbW-1:0] gap_end_q;
@@ -174,13 +173,6 @@ module mzd_ldpc_egress
     end
   end
 
-  // K, 22 Z or 10 Z
-  function automatic logic [KW-1:0] k_of(logic bg2, logic [ZW-1:0] z);
-    logic [KW-1:0] value;
-    value = KW'(z);
-    return bg2 ? (value << 3) + (value << 1) : (value << 4) + (value << 2) + (value << 1);
-  endfunction
-
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) begin
       desc_q         <= desc_i;
@@ -189,28 +181,28 @@ module mzd_ldpc_egress
       desc_error_q   <= desc_error_i;
       length_error_q <= length_error_i;
       written_q      <= ch_written_i;
-      k_q            <= k_of(desc_i.bg2, desc_i.z);
       k_info_q       <= k_of(desc_i.bg2, desc_i.z) - KW'(desc_i.fillers);
-      gap_word_q     <= desc_i.bg2 ? ChAddrW'(Bg2Kb - 2) : ChAddrW'(Bg1Kb - 2);
     end
-    gap_end_q   <= NcbW'(k_q) - (NcbW'(desc_q.z) << 1);
-    gap_start_q <= NcbW'(k_q) - NcbW'(desc_q.fillers) - (NcbW'(desc_q.z) << 1);
   end
 
   // k0 is ready long before the soft LLRs, after the CRC and hard bit passes
   mzd_ldpc_k0 u_k0 (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(state_q == StIdle && start_i),
-      .bg2_i  (desc_i.bg2),
-      .rv_i   (desc_i.rv),
-      .ncb_i  (desc_i.ncb),
-      .z_i    (desc_i.z),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (state_q == StIdle && start_i),
+      .bg2_i       (desc_i.bg2),
+      .rv_i        (desc_i.rv),
+      .ncb_i       (desc_i.ncb),
+      .z_i         (desc_i.z),
+      .fillers_i   (desc_i.fillers),
       // verilator lint_off PINCONNECTEMPTY
-      .done_o (),
+      .done_o      (),
       // verilator lint_on PINCONNECTEMPTY
-      .k0_o   (k0_q),
-      .word_o (k0_word_q)
+      .gap_start_o (gap_start_q),
+      .gap_end_o   (gap_end_q),
+      .gap_word_o  (gap_word_q),
+      .start_o     (k0_q),
+      .start_word_o(k0_word_q)
   );
 
   // ===========================================================================
@@ -330,19 +322,10 @@ module mzd_ldpc_egress
   assign walk_load = (state_q == StHard && pass_end)
                      || (state_q == StSoft && seg_issue && section_done);
 
-  // k0 inside the filler gap starts after it
   always_comb begin
     load_pos   = k0_q;
     load_word  = k0_word_q;
     load_count = desc_q.e;
-    if (k0_q >= gap_start_q && k0_q < gap_end_q) begin
-      load_pos  = gap_end_q;
-      load_word = gap_word_q;
-    end
-    if (load_pos == desc_q.ncb) begin
-      load_pos  = '0;
-      load_word = '0;
-    end
     if (state_q == StSoft || !desc_q.soft_out) begin
       load_pos   = '0;
       load_word  = '0;

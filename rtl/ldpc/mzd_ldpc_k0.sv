@@ -1,5 +1,5 @@
 // =============================================================================
-// mzd_ldpc_k0.sv : starting position k0 of a redundancy version
+// mzd_ldpc_k0.sv : filler gap and starting position k0 of a block
 // =============================================================================
 
 module mzd_ldpc_k0
@@ -12,9 +12,14 @@ module mzd_ldpc_k0
     input  logic [        1:0] rv_i,
     input  logic [   NcbW-1:0] ncb_i,
     input  logic [     ZW-1:0] z_i,
+    input  logic [FillerW-1:0] fillers_i,
     output logic               done_o,
-    output logic [   NcbW-1:0] k0_o,
-    output logic [ChAddrW-1:0] word_o
+    // the filler gap of the buffer, and the first position of the LLRs
+    output logic [   NcbW-1:0] gap_start_o,
+    output logic [   NcbW-1:0] gap_end_o,
+    output logic [ChAddrW-1:0] gap_word_o,
+    output logic [   NcbW-1:0] start_o,
+    output logic [ChAddrW-1:0] start_word_o
 );
 
   localparam int unsigned NumW = NcbW + 8;
@@ -26,6 +31,10 @@ module mzd_ldpc_k0
   logic [ NcbW-1:0] k0_q;
   logic [QuotW-1:0] quotient_q;
   logic [   ZW-1:0] z_q;
+  logic [ NcbW-1:0] ncb_q;
+  logic [ NcbW-1:0] gap_start_q;
+  logic [ NcbW-1:0] gap_end_q;
+  logic [ChAddrW-1:0] gap_word_q;
   logic [StepW-1:0] step_q;
 
   // n Ncb and d Z of Table 5.4.2.1-2, by shifts and adds
@@ -64,11 +73,15 @@ module mzd_ldpc_k0
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      rest_q     <= numerator(bg2_i, rv_i, ncb_i);
-      divisor_q  <= divisor(bg2_i, z_i) << (QuotW - 1);
-      k0_q       <= '0;
-      quotient_q <= '0;
-      z_q        <= z_i;
+      rest_q      <= numerator(bg2_i, rv_i, ncb_i);
+      divisor_q   <= divisor(bg2_i, z_i) << (QuotW - 1);
+      k0_q        <= '0;
+      quotient_q  <= '0;
+      z_q         <= z_i;
+      ncb_q       <= ncb_i;
+      gap_end_q   <= NcbW'(k_of(bg2_i, z_i)) - (NcbW'(z_i) << 1);
+      gap_start_q <= NcbW'(k_of(bg2_i, z_i)) - NcbW'(fillers_i) - (NcbW'(z_i) << 1);
+      gap_word_q  <= bg2_i ? ChAddrW'(Bg2Kb - 2) : ChAddrW'(Bg1Kb - 2);
     end else if (step_q != '0) begin
       if (rest_q >= divisor_q) begin
         rest_q     <= rest_q - divisor_q;
@@ -79,9 +92,25 @@ module mzd_ldpc_k0
     end
   end
 
-  assign done_o = (step_q == '0);
-  assign k0_o   = k0_q;
-  assign word_o = ChAddrW'(quotient_q);
+  assign done_o      = (step_q == '0);
+  assign gap_start_o = gap_start_q;
+  assign gap_end_o   = gap_end_q;
+  assign gap_word_o  = gap_word_q;
+
+  // k0 inside the filler gap starts after it, at position 0 if the gap ends
+  // the buffer
+  always_comb begin
+    start_o      = k0_q;
+    start_word_o = ChAddrW'(quotient_q);
+    if (k0_q >= gap_start_q && k0_q < gap_end_q) begin
+      start_o      = gap_end_q;
+      start_word_o = gap_word_q;
+    end
+    if (start_o == ncb_q) begin
+      start_o      = '0;
+      start_word_o = '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

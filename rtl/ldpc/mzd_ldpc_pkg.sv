@@ -204,6 +204,13 @@ package mzd_ldpc_pkg;
   localparam int unsigned FinalSlots = 2;
   localparam int unsigned RecDepth = 64;
 
+  // K, 22 Z or 10 Z, by shifts and adds
+  function automatic logic [KW-1:0] k_of(logic bg2, logic [ZW-1:0] z);
+    logic [KW-1:0] value;
+    value = KW'(z);
+    return bg2 ? (value << 3) + (value << 1) : (value << 4) + (value << 2) + (value << 1);
+  endfunction
+
   // one edge from the sequencer
   typedef struct packed {
     logic [ColW-1:0]   col;

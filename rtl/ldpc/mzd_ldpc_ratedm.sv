@@ -67,8 +67,6 @@ module mzd_ldpc_ratedm
   logic           [ChAddrW-1:0]           filler_word_q;
 
   // k0
-  logic           [   PosW-1:0]           k0_q;
-  logic           [ChAddrW-1:0]           k0_word_q;
   logic                                   k0_done;
   logic                                   setup_done;
   logic           [   PosW-1:0]           start_pos;
@@ -124,26 +122,23 @@ module mzd_ldpc_ratedm
   // ===========================================================================
   // Block set-up
   // ===========================================================================
-  // K, 22 Z or 10 Z
-  function automatic logic [KW-1:0] k_of(logic bg2, logic [ZW-1:0] z);
-    logic [KW-1:0] value;
-    value = KW'(z);
-    return bg2 ? (value << 3) + (value << 1) : (value << 4) + (value << 2) + (value << 1);
-  endfunction
-
   assign setup_done = (state_q == StSetup) && k0_done;
 
   mzd_ldpc_k0 u_k0 (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(state_q == StIdle && start_i),
-      .bg2_i  (desc_i.bg2),
-      .rv_i   (desc_i.rv),
-      .ncb_i  (desc_i.ncb),
-      .z_i    (desc_i.z),
-      .done_o (k0_done),
-      .k0_o   (k0_q),
-      .word_o (k0_word_q)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (state_q == StIdle && start_i),
+      .bg2_i       (desc_i.bg2),
+      .rv_i        (desc_i.rv),
+      .ncb_i       (desc_i.ncb),
+      .z_i         (desc_i.z),
+      .fillers_i   (desc_i.fillers),
+      .done_o      (k0_done),
+      .gap_start_o (filler_start_q),
+      .gap_end_o   (filler_end_q),
+      .gap_word_o  (filler_word_q),
+      .start_o     (start_pos),
+      .start_word_o(start_word)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,27 +160,8 @@ module mzd_ldpc_ratedm
 
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) begin
-      desc_q        <= desc_i;
-      k_q           <= k_of(desc_i.bg2, desc_i.z);
-      filler_word_q <= desc_i.bg2 ? ChAddrW'(Bg2Kb - 2) : ChAddrW'(Bg1Kb - 2);
-    end else if (state_q == StSetup) begin
-      filler_end_q   <= PosW'(k_q) - (PosW'(desc_q.z) << 1);
-      filler_start_q <= PosW'(k_q) - PosW'(desc_q.fillers) - (PosW'(desc_q.z) << 1);
-    end
-  end
-
-  // k0 inside the filler gap starts after it, and after a gap at the end of
-  // the buffer at position 0
-  always_comb begin
-    start_pos  = k0_q;
-    start_word = k0_word_q;
-    if (k0_q >= filler_start_q && k0_q < filler_end_q) begin
-      start_pos  = filler_end_q;
-      start_word = filler_word_q;
-    end
-    if (start_pos == desc_q.ncb) begin
-      start_pos  = '0;
-      start_word = '0;
+      desc_q <= desc_i;
+      k_q    <= k_of(desc_i.bg2, desc_i.z);
     end
   end
 
