@@ -20,13 +20,13 @@ import re
 import subprocess
 
 UNITS = ["ingress", "sched", "prep", "order", "chol", "tree", "llr", "csr", "ldpc", "ldpc_ratedm",
-         "ldpc_egress"]
+         "ldpc_egress", "ldpc_top"]
 UNIT_DIRS = {"order": "engine", "chol": "engine", "tree": "engine"}
 UNIT_TESTS = {unit: f"unit:{unit}" for unit in UNITS}
 # the default build only, where a unit test covers several builds
 UNIT_TESTS.update({"tree": "unit:tree/run-k16", "llr": "unit:llr/run_k16",
                    "ldpc": "unit:ldpc_core/run-core32", "ldpc_ratedm": "unit:ldpc_ratedm/run-32",
-                   "ldpc_egress": "unit:ldpc_egress/run-32"})
+                   "ldpc_egress": "unit:ldpc_egress/run-32", "ldpc_top": "unit:ldpc_top/run-32"})
 # units of the LDPC decoder share one folder
 UNIT_FILES = {
     "ldpc": ["rtl/ldpc/mzd_ldpc_cnu.sv", "rtl/ldpc/mzd_ldpc_core.sv", "rtl/ldpc/mzd_ldpc_seq.sv",
@@ -34,6 +34,8 @@ UNIT_FILES = {
     "ldpc_ratedm": ["rtl/ldpc/mzd_ldpc_k0.sv", "rtl/ldpc/mzd_ldpc_ratedm.sv",
                     "rtl/ldpc/mzd_ldpc_walk.sv"],
     "ldpc_egress": ["rtl/ldpc/mzd_ldpc_egress.sv"],
+    "ldpc_top": ["rtl/ldpc/mzd_ldpc_banks.sv", "rtl/ldpc/mzd_ldpc_csr.sv",
+                 "rtl/ldpc/mzd_ldpc_decode.sv", "rtl/ldpc/mzd_ldpc_ingress.sv"],
 }
 
 # fixed operator list, tried in this order on a drawn line

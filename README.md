@@ -10,10 +10,11 @@ block under deficit weighted round robin. The algorithm follows "Iterative
 Reconfigurable Tree Search Detection of MIMO Systems" (Zheng, Song, Luo and
 Liu, 2007), sections 3 and 4.
 
-The second block, a layered 5G NR LDPC decoder (`mzd_ldpc`), is being built.
-Its decoding core is in the repository and tested on its own (see LDPC
-Decoder below). Its input, rate recovery, banks, output, registers and top
-are not built yet.
+The second block, `mzd_ldpc_top`, is a layered 5G NR LDPC decoder with rate
+recovery and HARQ soft combining, usable alone. Its extrinsic LLRs have the
+format of the detector's priors. It decodes and is tested end to end against
+a bit-true model (see LDPC Decoder below), and its synthesis, proofs and
+accuracy against floating point are still to come.
 
 ## Block Diagram
 
@@ -37,11 +38,11 @@ The repository holds the following folders and files.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, file lists `rtl/mzd.f` (detector) and `rtl/mzd_ldpc.f` (LDPC decoder, `rtl/ldpc`), lint waivers `rtl/lint.vlt` |
+| `rtl/` | RTL, one folder per unit, file lists `rtl/mzd.f` (detector) and `rtl/mzd_ldpc.f` (LDPC decoder in `rtl/ldpc`), lint waivers `rtl/lint.vlt` |
 | `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), proof harnesses and bound checkers (`dv/formal`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), coverage report and exclusions (`dv/coverage`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`), test runner and known failures |
-| `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `verification.rst` (formal proofs), `design_review.rst`, `ldpc_datapath.rst` (LDPC code facts, formats, decoding rules, core pipeline) |
+| `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `verification.rst` (formal proofs), `design_review.rst`, `ldpc_interface.rst` (LDPC ports, packets, registers, errors), `ldpc_datapath.rst` (LDPC code facts, formats, decoding rules, core pipeline) |
 | `syn/` | OpenROAD flow configuration, SDC, elaboration, synthesis, timing and layout scripts, layout report, unit wrappers for reduced builds, all for ASAP7 |
-| `sw/include/mzd_regs.h` | register header for software |
+| `sw/include/` | register headers for software, `mzd_regs.h` (detector) and `mzd_ldpc_regs.h` (LDPC decoder) |
 
 ## Use
 
@@ -54,14 +55,14 @@ targets are listed below.
 
 | Command | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, and both on the LDPC core at ZMAX 384 |
+| `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, and both on `mzd_ldpc_top` at ZMAX 384 |
 | `make test` | every unit testbench, the top-level tests and the corner builds, then the tally, which names them `unit:<unit>`, `top:<test>` and `corner:<build>` |
 | `make test-unit-<unit>` | one unit testbench, such as `make test-unit-chol`, built in `build/unit/<unit>` |
 | `make test-top-<test>` | one top-level test, such as `make test-top-fairness`, built in `build/tb` |
 | `make test-corner-<build>-<test>` | one top-level test in a build corner, such as `make test-corner-8_16_32_4-throughput_k32`, built in `build/tb_<build>` |
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
 | `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
-| `make elab` | Yosys reads the whole detector, then the LDPC core, and checks for latches, loops and driver faults |
+| `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
 | `make formal` | the 25 SymbiYosys tasks of "Formal Proofs" (proofs and covers at two or three cells) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_PARTS="<parts>"` to rerun some of them, `SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script) |
@@ -515,50 +516,57 @@ window.
 
 ## LDPC Decoder
 
-The LDPC decoder decodes 5G NR code blocks of both base graphs of 3GPP TS
-38.212 with layered offset min-sum. Its plan has six units around two banks
-(input, rate recovery and HARQ combining, banks, core, output and
-registers). The decoding core of one bank is built and tested. The other
-units and the top `mzd_ldpc_top` are not built yet, so the decoder has no
-ports, registers or packets of its own so far.
+`mzd_ldpc_top` (file list `rtl/mzd_ldpc.f`) decodes 5G NR code blocks of
+both base graphs of 3GPP TS 38.212 with layered offset min-sum. Its ports,
+packets and registers are specified in `doc/ldpc_interface.rst`, its code
+facts, formats and decoding rules in `doc/ldpc_datapath.rst`.
 
 ```
-             edge table (ROM, both graphs, column order)
-                          |
- APP bank --read--> fwd shift mod Z --> ZMAX lanes: Q, minima, signs --> Q FIFO (1R1W RAM)
-    ^        ^                              |                                |
-    |    scoreboard              records: old, accumulating, 2 final    C2V record RAM
-    |                                       |                                |
-    +----write---- inverse shift <-- APP = Q + R_new  <----------------------+
+ AXI4-Lite -----------------------------------------> mzd_ldpc_csr (registers, counters, irq)
+                                                          | enable, offset, iteration cap
+ AXIS in 256 --> mzd_ldpc_ingress --> mzd_ldpc_ratedm --> mzd_ldpc_banks (2 x APP 1R1W, CH)
+ (descriptor,     rules, lengths,     k0, walk, HARQ          |      ^
+  HARQ, LLRs)     padding, discard    combining, APP init      v      |
+                                                         mzd_ldpc_core: edge ROM, scoreboard,
+                                                         mod-Z rotators, ZMAX lanes, records
+                                                                  |
+ AXIS out 256 <-- mzd_ldpc_egress: status and hard bits with CRC, soft LLRs, HARQ buffer
 ```
 
-The core (`mzd_ldpc_core`, file list `rtl/mzd_ldpc.f`) provides the
-following.
+The decoder provides the following. Each item names the tests that exercise it.
 
-- Every lifting size up to ZMAX (384 by default), from its lifting set, with `V mod Z` formed by restoring subtraction, and two rotators modulo Z (`mzd_ldpc_shift`).
-- One edge per cycle with Z lanes, a column scoreboard that stalls a read of a column whose write is pending, at most three layers open (one accumulating and two finalized records), a C2V record RAM read once per layer and a Q FIFO in a 1R1W RAM.
-- Iteration counts 1 to 31, early termination after a clean iteration with no write of the next iteration before the decision, and reads in flight abandoned when decoding stops.
-- Widths and rules of "Manzini-MIMO LDPC Decoder: Datapath" (`doc/ldpc_datapath.rst`): APP and Q of 10 bits, C2V magnitudes of 6 bits, offset 0 to 1.75.
+- Every lifting size up to ZMAX (384 by default), both base graphs, 4 to 46 or 42 layers, 1 to 31 iterations, with `V mod Z` by restoring subtraction and two rotators modulo Z (`unit:ldpc_core`).
+- One edge per cycle with Z lanes, a column scoreboard, at most three layers open (one accumulating and two finalized records), a C2V record RAM and a Q FIFO in a 1R1W RAM; L of 6 cycles; early termination with no write of the next iteration before the decision and the reads in flight abandoned (`unit:ldpc_core`).
+- k0 of every rv without a divider, the buffer walk with wrap at Ncb and filler skip, repetition, HARQ_IN, combining in the order of k with saturation, and APP initialization with punctured columns at 0 and fillers at +511 (`unit:ldpc_ratedm`).
+- Status with iterations, PARITY and CRC_OK (CRC24A, CRC24B, CRC16), hard bits, soft LLRs sat8(APP - CH) in the order of e_k, and the HARQ buffer, on a 256-bit stream with TDEST (`unit:ldpc_egress`).
+- Two banks passed from rate recovery to the core to the output in input order (`unit:ldpc_decode`).
+- Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
 - The edge table is generated from the standard's tables by `rtl/ldpc/mzd_ldpc_bg_rom_gen.py`, whose cycle model orders the columns of each layer.
 
-The table lists what `make test-unit-ldpc_core` measured. The model
-(`dv/model/ldpc_model.py`) takes its base graphs and encoder from py3gpp,
-and the case writer checks every ROM entry against them.
+The model (`dv/model/ldpc_model.py`) is bit-true and takes its base graphs
+and encoder from py3gpp. The case writers check every ROM entry against
+those tables and every codeword against the checks of its graph. Every
+unit test runs in a ZMAX 32 and a ZMAX 384 build. The table lists what
+they measured.
 
 | Figure | Condition | Result | Target | Make target |
 |---|---|---|---|---|
-| Bit-true match | 34 blocks in each of the ZMAX 384 and ZMAX 32 builds: both graphs at the largest Z, every lifting set, m from 4 to its largest, early termination in the first and in a later iteration followed back to back by a block of the same graph, 1 and 31 iterations, fillers, full-scale LLRs, offsets 0 to 7 | every APP word, iteration count and PARITY equal to the model | equal on every block | `make test-unit-ldpc_core` |
+| Bit-true match of the core | 34 blocks per build: both graphs at the largest Z, every lifting set, m from 4 to its largest, early termination in the first and a later iteration followed back to back by a block of the same graph, 1 and 31 iterations, fillers, full-scale LLRs, offsets 0 to 7 | every APP word, iteration count and PARITY equal | equal on every block | `make test-unit-ldpc_core` |
 | Rotators | every lifting size up to 384 (51) and every shift, forward and inverse | 4,479 cases correct | all | `make test-unit-ldpc_core` |
-| Cycles per iteration | BG1, Z 384, m 46, 8 iterations, back to back | 434.6 (3,477 cycles per block) | about 500 at L = 8 | `make test-unit-ldpc_core` |
-| Cycles per iteration | BG2, Z 384, m 42, 8 iterations, back to back | 305.8 (2,446 cycles per block) | about 350 at L = 8 | `make test-unit-ldpc_core` |
+| Cycles per iteration | BG1, Z 384, m 46, 8 iterations | 434.6 | about 500 at L = 8 | `make test-unit-ldpc_core` |
+| Cycles per iteration | BG2, Z 384, m 42, 8 iterations | 305.8 | about 350 at L = 8 | `make test-unit-ldpc_core` |
 | L, read of a layer's last edge to write of its first | the same blocks | 6 cycles | at most 8 | `make test-unit-ldpc_core` |
-| Line and branch coverage of `rtl/ldpc` | the ZMAX 32 build of the unit test | 99.8 % (570 of 571) and 98.1 % (106 of 108) | 90 % | `make coverage` |
-| Mutants of the core | four rows of `dv/mutants/mutants.tsv` | 4 of 4 killed | every mutant killed | `make mutants` |
+| Rate recovery | 31 blocks per build: every rv with Ncb = N and below N, k0 in the filler gap, repetition, HARQ_IN with full-scale values, BG2 Z 7 F 30 Ncb 56 E 32, a single non-filler position | CH and APP words equal | equal | `make test-unit-ldpc_ratedm` |
+| Output packets | 20 blocks per build under 30 % back-pressure, every CRC type valid and corrupted, errors | every beat, TDEST and TLAST equal | equal | `make test-unit-ldpc_egress` |
+| Decode path | 31 coded blocks per build, mixed options under input gaps and back-pressure | every output beat equal | equal | `make test-unit-ldpc_decode` |
+| Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
+| Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
+| Top level | 24 packets per build with every error, register changes, counters and interrupt | every output beat and register equal | equal | `make test-unit-ldpc_top` |
 
-The input throughput target of the plan (6 LLRs per cycle) is a figure of
-the whole decoder and is not measured yet. The core alone takes 3,477 cycles
-for the 25,344 LLRs of a BG1 block at Z 384 (7.3 per cycle) and 2,446 for
-the 19,200 of a BG2 block (7.8 per cycle).
+The input rate is measured on `mzd_ldpc_decode`, below the input port, from
+the descriptor of the third block of a group to that of the fifth. With
+every option, BG1 is bound by the output and refill of the free bank (1,618
+output and 1,584 input beats) rather than by decoding.
 
 ## Release 1.0
 
@@ -584,10 +592,14 @@ figure.
 Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
-- The LDPC decoder is not complete. Only its decoding core is built. The input port and descriptor checks, rate recovery with HARQ combining and APP initialization, the two banks, the output with the CRC checks, soft LLRs and HARQ buffer, the registers, the top `mzd_ldpc_top`, its interface document and its top-level tests are not built, and the decoder's throughput target is not measured.
-- The LDPC core has not been synthesized, so its timing at 320 MHz is not known. Its forward and inverse rotators sit alone in one pipeline stage each, and the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares.
-- The LDPC core's unit test takes the model's expected APP words for blocks run back to back on two banks, but no test drives the core with random gaps between blocks or resets it in mid-block, and no formal proof covers its scoreboard or its abandoned reads. The assertions `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` check those rules in simulation.
-- The model and the testbench of the LDPC core were written from `doc/ldpc_datapath.rst` together with its RTL, not independently of it. The base graphs and the encoder of the stimulus come from py3gpp, so the ROM is checked against a transcription that shares nothing with it.
+- The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
+- No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
+- No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy, and no test sends HARQ combining over more than two transmissions (a stored buffer of one earlier rv plus the new one).
+- The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
+- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The accuracy of the bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
+- The LDPC registers ignore the write strobes and address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
+- The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
+- With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, under `corner:8_16_32_4/throughput_k32` of `make test`. In that build one cell cannot keep four engines busy. With tiles of 256 the idle monitor puts 6,848 of 7,472 idle engine cycles under output or retirement back-pressure (the cell's job FIFO or output ring). With tiles of 32 it puts 2,926 of 6,152 under a context still in prep and 2,692 under back-pressure, where prep, at about 111 cycles per tile, is nearly as busy as four engines that need a tile of 32 vectors every 128 cycles. The cause of those waits was not traced further. A single cell therefore reaches 0.2084 and 0.1983 vectors/cycle at K 32 against 0.25 for four busy engines. The K = 32 target of 0.125 is met, and a busy engine takes a vector every 16 cycles.
