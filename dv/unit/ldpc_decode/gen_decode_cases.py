@@ -3,7 +3,8 @@
 # gen_decode_cases.py : coded blocks and expected packets for mzd_ldpc_decode
 # =============================================================================
 """Encodes blocks, rate-matches and sends them over BPSK and AWGN, and writes
-the input beats and the output beats the bit-true model expects.
+the input beats and the output beats the bit-true model expects. A block's
+harq_in is the count of earlier transmissions in its stored buffer.
 
 blocks.txt: name, bg2, z, set, layers, fillers, ncb, rv, e, iterations,
 early, crc, harq_in, harq_out, soft_out, offset, tag, input beats, output
@@ -41,12 +42,12 @@ def make_block(spec, rng):
         info = rng.integers(0, 2, k_info)
     codeword = model.encode(graph, z, np.concatenate([info, np.zeros(fillers, dtype=int)]))
     assert model.syndrome_ok(graph, z, codeword)
+    # earlier transmissions of other rv, each combined into the stored buffer
     stored = None
-    if spec["harq_in"]:
-        # an earlier transmission of another rv, combined from zero
-        first = transmit(graph, z, fillers, ncb, (spec["rv"] + 2) % 4, spec["e"], codeword,
-                         spec["snr"], rng)
-        ch = model.combine(graph, z, fillers, ncb, (spec["rv"] + 2) % 4, first)
+    for earlier in range(spec["harq_in"]):
+        rv = (spec["rv"] + 1 + earlier) % 4
+        llrs = transmit(graph, z, fillers, ncb, rv, spec["e"], codeword, spec["snr"], rng)
+        ch = model.combine(graph, z, fillers, ncb, rv, llrs, stored)
         stored = model.harq_buffer(graph, z, fillers, ncb, ch)
     llrs = transmit(graph, z, fillers, ncb, spec["rv"], spec["e"], codeword, spec["snr"], rng)
     if spec.get("full_scale"):
@@ -115,12 +116,21 @@ def case_list(zmax, rng):
                              fillers=fillers, ncb=int(rng.integers((kb - 2) * z, n + 1)),
                              rv=int(rng.integers(0, 4)), e=int(rng.integers(z, 2 * n)),
                              iterations=int(rng.integers(1, 32)), early=int(rng.integers(0, 2)),
-                             crc=crc, harq_in=int(rng.integers(0, 2)),
+                             crc=crc, harq_in=int(rng.integers(0, 3)),
                              harq_out=int(rng.integers(0, 2)), soft_out=int(rng.integers(0, 2)),
                              offset=int(rng.integers(0, 8)), tag=int(rng.integers(0, 1 << 16)),
                              snr=float(rng.uniform(-2.0, 3.0))))
     cases.append(spec_of("full_scale_bg2_z16", 2, min(16, top), soft_out=1, harq_out=1,
                          full_scale=1, crc=3, early=1))
+    # HARQ combining over two to four transmissions of different rv, at a
+    # rate where the first one alone does not decode
+    for count in (1, 2, 3):
+        graph = 1 + count % 2
+        z = 32 if 32 in sizes else top
+        n = (66 if graph == 1 else 50) * z
+        cases.append(spec_of(f"harq_{count + 1}_transmissions_bg{graph}", graph, z, rv=count % 4,
+                             e=n // 3, harq_in=count, harq_out=1, soft_out=1, crc=1, early=1,
+                             snr=-1.0, tag=100 + count))
     return cases
 
 
@@ -150,7 +160,7 @@ def main():
         s = spec
         lines.append(f"{s['name']} {s['graph'] - 1} {s['z']} {sizes[s['z']]} {s['layers']} "
                      f"{s['fillers']} {s['ncb']} {s['rv']} {s['e']} {s['iterations']} {s['early']} "
-                     f"{s['crc']} {s['harq_in']} {s['harq_out']} {s['soft_out']} {s['offset']} "
+                     f"{s['crc']} {int(s['harq_in'] > 0)} {s['harq_out']} {s['soft_out']} {s['offset']} "
                      f"{s['tag']} {len(inputs)} {len(beats)} {s['measured']}")
     with open(os.path.join(args.out, "blocks.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")

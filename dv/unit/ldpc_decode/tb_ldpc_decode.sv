@@ -14,6 +14,7 @@ module tb_ldpc_decode;
   localparam int unsigned MaxBeats = 16384;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned Groups = 5;
+  localparam real MinRate = 6.0;
 
   typedef struct {
     string       name;
@@ -236,6 +237,7 @@ module tb_ldpc_decode;
       int     first;
       int     last;
       longint llrs;
+      real    rate;
       first = -1;
       last  = -1;
       llrs  = 0;
@@ -248,10 +250,15 @@ module tb_ldpc_decode;
         end
       end
       if (first >= 0 && last > first + 1) begin
+        rate = real'(llrs) / real'(desc_cycle[last] - desc_cycle[first+1]);
         $display("FIGURE %s to %s: %0.2f input LLRs per cycle, %0d cycles per block",
-                 blocks[first+1].name, blocks[last].name,
-                 real'(llrs) / real'(desc_cycle[last] - desc_cycle[first+1]),
+                 blocks[first+1].name, blocks[last].name, rate,
                  (desc_cycle[last] - desc_cycle[first+1]) / (last - first - 1));
+        // the target holds at Z 384, the largest lifting size
+        if (blocks[first].z == ZLimit && rate < MinRate) begin
+          fail($sformatf(
+               "%s: %0.2f input LLRs per cycle, below %0.1f", blocks[first].name, rate, MinRate));
+        end
       end
     end
     if (failures == 0) $display("PASS %0d blocks", blocks.size());

@@ -31,6 +31,8 @@ def descriptor(spec):
     value = 0
     for name, (lsb, width) in FIELDS.items():
         field = spec["graph"] - 1 if name == "bg2" else spec[name]
+        if name == "harq_in":
+            field = int(spec[name] > 0)
         value |= (int(field) & ((1 << width) - 1)) << lsb
     return value
 
