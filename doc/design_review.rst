@@ -341,3 +341,107 @@ times while other jobs held most of the memory, so it has no new result, and
 the rows R2, R6 and R11 rest for it on the last continuous integration run.
 The top-level, corner and formal results are those of that run as README
 gives them, because those runs were not repeated.
+
+3. LDPC Decoder
+===============
+
+The plan of the LDPC decoder was reviewed in the same way. The table lists
+its findings, L1 to L8, with the tests of the decoder's unit testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 24 7 22 30 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - State
+   * - L1
+     - BG1, Z 384, m 46, early termination, a clean first iteration. When
+       the decision exists, the next iteration has read 11 columns of layer
+       0. Writing them back runs part of an iteration that the model never
+       runs, and dropping them leaves pending bits set for the next block.
+     - Serious
+     - No write of iteration i + 1 before the decision of iteration i
+       (``wb_pop`` waits on ``continue_q``). A stopped block waits for its
+       pipeline to drain, then clears every pending bit, the Q FIFO and the
+       records before the core reports done.
+     - ``make test-unit-ldpc_core``: ``bg1_z384_clean_it1`` and
+       ``bg2_z384_clean_it1`` stop in iteration 1 and are followed back to
+       back on the other bank by a block of the same graph;
+       ``bg1_z384_late_stop`` stops later and is followed the same way.
+       Every APP word, the iteration count and PARITY are compared with the
+       model. ``a_no_write_after_stop`` and ``a_idle_empty`` check the rule.
+     - Fixed and tested.
+   * - L2
+     - Write-back of layer l needs its finalized record while later layers
+       finish their reads. With one finalized record BG1 falls to 4.8
+       input LLRs per cycle.
+     - Serious
+     - Two finalized records beside the accumulating one, three layers
+       open at most, and the per-edge signs carried with Q.
+     - ``make test-unit-ldpc_core`` prints 434.6 and 305.8 cycles per
+       iteration; ``make test-unit-ldpc_decode`` measures 7.23 and 7.89
+       input LLRs per cycle without options and fails below 6.
+     - Fixed and tested.
+   * - L3
+     - Z 320 in the ZMAX 384 build with shift 73: a plain 384-lane rotator
+       returns lane 373 for lane 300.
+     - Minor
+     - Both rotators work modulo Z, as a shift down by s and a shift up by
+       Z - s merged at lane Z - s.
+     - ``make test-unit-ldpc_core`` (``run-shift``) checks both rotators at
+       every lifting size up to 384 and every shift, 4,479 cases, and the
+       core cases decode at a Z of every set.
+     - Fixed and tested.
+   * - L4
+     - L = 9 drops BG1 to about 5.8 input LLRs per cycle.
+     - Minor
+     - L is 6 cycles, and the edge table's column order comes from a cycle
+       model of the pipeline.
+     - ``make test-unit-ldpc_core`` prints L for the Z 384 blocks; the
+       throughput of L2 covers its effect.
+     - Fixed and tested.
+   * - L5
+     - BG2, Z 7, F 30, Ncb 56, E 32, with HARQ_IN: positions 0 to 25 and
+       then 0 to 5 in one beat. Summing per word is wrong, and at Z 2 with
+       one non-filler position a read-modify-write meets its own write.
+     - Minor
+     - An assembly closes at every wrap of the buffer, and the
+       read-modify-writes of CH are serial, so a read follows the previous
+       write of the same word.
+     - ``make test-unit-ldpc_ratedm``: ``bg2_z7_f30_ncb56_e32_harq`` and
+       ``bg2_z2_single_position``, with saturating stored values, against
+       the model's CH and APP words. ``a_lane_once`` checks that no lane is
+       written twice in one assembly.
+     - Fixed and tested.
+   * - L6
+     - Fillers start at +31.75 or at +127.75 depending on the reading, and a
+       filler flips on a noisy block under one reading only.
+     - Minor
+     - Fillers start at the largest APP value, +511 (+127.75).
+     - ``make test-unit-ldpc_ratedm`` checks the APP words of blocks with
+       fillers; ``make test-unit-ldpc_core`` (``bg1_z64_fillers``,
+       ``bg2_z15_fillers``) and ``make test-unit-ldpc_decode`` decode blocks
+       with fillers at low SNR bit for bit.
+     - Fixed and tested.
+   * - L7
+     - A packet without TLAST on its declared last beat is discarded
+       through the next TLAST, which ends the next packet.
+     - Minor
+     - The interface document states the loss, and a LENGTH block returns
+       its status packet only.
+     - ``make test-unit-ldpc_top``: ``no_tlast`` is followed by ``lost``,
+       which returns nothing, and ``short`` and ``desc_only`` between good
+       blocks; every status beat, tag and counter is checked.
+     - Fixed and tested.
+   * - L8
+     - The macro list left out the Q FIFO and the macro counts.
+     - Minor
+     - Every array over 4,096 bits sits behind ``mzd_ram_sp`` or
+       ``mzd_ram_1r1w``, which map to the platform's macros.
+     - No synthesis or layout of the decoder has run, so the macro counts
+       are not measured.
+     - Open.
