@@ -48,6 +48,17 @@ def apply(copy_root, file_name, line_number, old, new):
     return True
 
 
+def build_env(build):
+    """Every copy builds the same testbench C++ apart from its mutated module,
+    so the C++ compiles go through ccache where it is installed, with paths
+    taken relative to each copy."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(build, "ccache"),
+                   CCACHE_BASEDIR=build, CCACHE_NOHASHDIR="1")
+    return env
+
+
 def run_row(build, row, enabled, waived):
     identifier, unit, file_name, line_number, kind, old, new, test = row
     if unit not in enabled:
@@ -67,7 +78,7 @@ def run_row(build, row, enabled, waived):
     log_path = os.path.join(copy_root, "mutant.log")
     try:
         with open(log_path, "w") as log:
-            result = subprocess.run(command, cwd=copy_root, stdout=log,
+            result = subprocess.run(command, cwd=copy_root, stdout=log, env=build_env(build),
                                     stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
         print(f"TIMEOUT {identifier}: no kill, wall-clock limit reached", flush=True)
