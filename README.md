@@ -129,11 +129,11 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Cholesky interval | back to back, 96 vectors in 35 jobs, and 64 vectors with a job switch at every vector | 8.0000 and 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM and 256-QAM, 64 back-to-back vectors each | 8.00, 8.00, 16.00 cycles per vector | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111.0 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (1,321 of 1,348 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.2 % (1,057 of 1,076 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,024 of 2,066 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.3 % (1,413 of 1,438 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
-| Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 passed (174 s in the last `.ci/run`) | every task passes | `make formal` |
-| Mutants | one-line faults of `dv/mutants/mutants.tsv` | 33 of 33 killed (last `.ci/run`) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 passed (174 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
+| Mutants | one-line faults of `dv/mutants/mutants.tsv` | 33 of 33 of the detector and 15 of 15 of the LDPC decoder killed in the last whole `.ci/run`, and m55, added after it, killed by `MZD_MUTANTS=m55 make mutants` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
 channels with variance 0.5 per real dimension. An accuracy tile that the model
@@ -141,23 +141,64 @@ would flag PIVOT at the reset pivot floor is redrawn ("Manzini-MIMO Detector:
 Datapath", section 2.4).
 
 The coverage data comes from every test of `make test` except the known
-failure `unit:order/run-printed`, which writes no data. The table gives the
+failure `unit:order/run-printed`, which writes no data, in the last whole
+`.ci/run` (six cores, see Continuous Integration Time). The table gives the
 figures of `make coverage` per unit. `mzd_engine` holds no statement block of
 its own, and the one of `mzd_top` belongs to its reset-window assertion.
 
 | Unit | Line points | Branch points |
 |---|---|---|
 | mzd_chol | 451 of 465, 97.0 % | 95 of 96, 99.0 % |
-| common (FIFO, RAM, arbiter, reset synchronizer) | 11 of 12, 91.7 % | 22 of 22, 100.0 % |
+| common (FIFO, RAM, arbiter, reset synchronizer) | 14 of 14, 100.0 % | 26 of 26, 100.0 % |
 | mzd_csr | 70 of 70, 100.0 % | 45 of 46, 97.8 % |
 | mzd_ingress | 92 of 94, 97.9 % | 102 of 104, 98.1 % |
+| LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 700 of 716, 97.8 % | 352 of 358, 98.3 % |
 | mzd_llr | 76 of 77, 98.7 % | 115 of 116, 99.1 % |
 | mzd_order | 121 of 122, 99.2 % | 218 of 218, 100.0 % |
 | mzd_prep | 313 of 319, 98.1 % | 188 of 196, 95.9 % |
 | mzd_sched | 72 of 74, 97.3 % | 140 of 142, 98.6 % |
 | mzd_top | 2 of 2, 100.0 % | none |
 | mzd_tree | 113 of 113, 100.0 % | 132 of 136, 97.1 % |
-| Total | 1,321 of 1,348, 98.0 % | 1,057 of 1,076, 98.2 % |
+| Total | 2,024 of 2,066, 98.0 % | 1,413 of 1,438, 98.3 % |
+
+### Continuous Integration Time
+
+The table gives the time of each stage of `.ci/run` on a clean clone with an
+empty HOME, limited to some cores with `taskset`, as printed by `.ci/run`.
+The run before the changes below is that of the previous release commit;
+the runs after them are of the commit that added the LDPC decoder's tests,
+before elab moved beside the tests. The six-core and the two-core runs after
+the changes ran at the same time on one machine of eight cores, and the
+six-core run shared its cores with a mutant comparison for about ten
+minutes. The run before the changes shared the machine with builds on its
+other six cores, and for a few minutes its own two cores with a lint and an
+elab of the LDPC decoder.
+
+| Stage | Before, 2 cores | After, 2 cores | After, 6 cores |
+|---|---|---|---|
+| `make lint` | 139 s | 208 s | 210 s |
+| `make test COVERAGE=1` | 5,071 s | 4,355 s | 1,739 s |
+| `make elab` | over 1,700 s, stopped | not finished at the end of the session | 2,120 s |
+| `make coverage` | not reached | not reached | 3 s |
+| `make formal` | not reached | not reached | 174 s, 25 of 25 |
+| `make mutants` | not reached | not reached | about 880 s with the set-up, 48 killed and one row reported broken |
+| Total | over 115 min, stopped | over 115 min | 5,125 s (85 min), failed on the broken row |
+
+The changes keep every test case, measurement, proof and mutant. Verilator
+copies a task into each of its calls, so the per-cycle tasks of the ingress
+testbench, the bus tasks of the register testbench and the register, bus and
+record-check tasks of the top-level testbench are kept out of line. On four
+cores the ingress testbench then builds in 33 s instead of 390 s, the
+register testbench in 35 s instead of 446 s and the top-level testbench in
+182 s instead of 319 s, with unchanged logs. The test and mutant runners
+size their parallel jobs from the cores they may use, and the proof runner
+runs a task per core. The mutant copies compile through ccache: the eight
+mzd_chol mutants took 555 s on two cores with it and 695 s without. Elab, a
+single Yosys process, now runs beside the tests, so the runs after the
+changes do not yet show that gain. The broken row was a mutant whose line
+had moved to another file, and it left the table. Two cores stay far above
+the 100 minutes aimed at: the tests alone took 73 minutes and elab takes
+35.
 
 ## Synthesis
 
@@ -558,7 +599,7 @@ they measured.
 | L, read of a layer's last edge to write of its first | the same blocks | 6 cycles | at most 8 | `make test-unit-ldpc_core` |
 | Rate recovery | 31 blocks per build: every rv with Ncb = N and below N, k0 in the filler gap, repetition, HARQ_IN with full-scale values, BG2 Z 7 F 30 Ncb 56 E 32, a single non-filler position | CH and APP words equal | equal | `make test-unit-ldpc_ratedm` |
 | Output packets | 20 blocks per build under 30 % back-pressure, every CRC type valid and corrupted, errors | every beat, TDEST and TLAST equal | equal | `make test-unit-ldpc_egress` |
-| Decode path | 31 coded blocks per build, mixed options under input gaps and back-pressure | every output beat equal | equal | `make test-unit-ldpc_decode` |
+| Decode path | 34 coded blocks per build, mixed options under input gaps and back-pressure, HARQ combining over two to four transmissions of different rv | every output beat equal | equal | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
 | Top level | 24 packets per build with every error, register changes, counters and interrupt | every output beat and register equal | equal | `make test-unit-ldpc_top` |
@@ -594,7 +635,7 @@ yet built or a weakness that a test or a reading found.
 
 - The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
-- No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy, and no test sends HARQ combining over more than two transmissions (a stored buffer of one earlier rv plus the new one).
+- No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy.
 - The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
 - The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The accuracy of the bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
 - The LDPC registers ignore the write strobes and address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
@@ -613,7 +654,7 @@ yet built or a weakness that a test or a reading found.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
-- `.ci/run` takes over the half hour it aims at. The last whole run, on a clean clone with an empty HOME and the RTL of release 1.0, passed in 53 min 24 s (3,204 s): lint, `make test COVERAGE=1` (35 passed and the one known failure), elab, coverage (98.0 % of lines, 98.2 % of branches, 55 of 55 cover points), formal (25 of 25 tasks in 174 s) and mutants (33 of 33 killed). For about 30 of those minutes it shared the machine with layout runs of the reduced mzd_llr build, which were stopped twice to leave it the memory, and during the tests with a separate `make formal`. After that run only README and document text changed, and the ingress unit testbench moved its recovery checks into one task, after which `make test-unit-ingress` passed again.
+- `.ci/run` takes over the half hour it aims at, and on two cores over the 100 minutes aimed at and the 120 minutes that CI allows. The last whole run, with the LDPC decoder's tests, took 85 min on six cores, 35 of them in `make elab`, a single Yosys process that now runs beside the tests. On two cores the tests alone took 73 minutes and the run was not finished at 115 minutes (see Continuous Integration Time). That six-core run failed in `make mutants` on one row whose line had moved to another file; the row left the table and the run was not repeated.
 - No test sends whole packets against the credit count of mzd_ingress while the ring fills. `sched_job_size` of `make test-unit-sched` takes the input stall flag from its own model, and the ingress and top-level sources send beats on credit, so the ingress stall flag of a nearly full ring is checked only with no room left (review R2).
 - No run measures the block's rate at K = 32 with 256-QAM. `make test-unit-tree` (`rate_k32_256qam`) checks the tree interval of 32 cycles per vector for that case, taking its limit from the RTL's own interval function, and the corner test of K = 32 runs 64-QAM only (review R12).
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
