@@ -178,7 +178,7 @@ elab of the LDPC decoder.
 |---|---|---|---|
 | `make lint` | 139 s | 208 s | 210 s |
 | `make test COVERAGE=1` | 5,071 s | 4,355 s | 1,739 s |
-| `make elab` | over 1,700 s, stopped | not finished at the end of the session | 2,120 s |
+| `make elab` | over 1,700 s, stopped | not finished when the run was stopped | 2,120 s |
 | `make coverage` | not reached | not reached | 3 s |
 | `make formal` | not reached | not reached | 174 s, 25 of 25 |
 | `make mutants` | not reached | not reached | about 880 s with the set-up, 48 killed and one row reported broken |
