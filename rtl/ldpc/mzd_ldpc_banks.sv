@@ -49,7 +49,12 @@ module mzd_ldpc_banks
     output logic [AppWordW-1:0] drain_app_rd_data_o,
     input  logic                drain_ch_req_i,
     input  logic [ ChAddrW-1:0] drain_ch_addr_i,
-    output logic [ ChWordW-1:0] drain_ch_rdata_o
+    output logic [ ChWordW-1:0] drain_ch_rdata_o,
+
+    // the bank of each stage, for the records kept beside the banks
+    output logic fill_bank_o,
+    output logic decode_bank_o,
+    output logic drain_bank_o
 );
 
   typedef enum logic [2:0] {
@@ -155,6 +160,9 @@ module mzd_ldpc_banks
   assign drain_app_rd_data_o = app_rdata[drain_ptr_q];
   assign drain_ch_rdata_o    = ch_rdata[drain_ptr_q];
   assign drain_written_o     = written_q[drain_ptr_q];
+  assign fill_bank_o         = fill_ptr_q;
+  assign decode_bank_o       = decode_ptr_q;
+  assign drain_bank_o        = drain_ptr_q;
 
   // ===========================================================================
   // Assertions

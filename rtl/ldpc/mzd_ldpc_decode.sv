@@ -42,9 +42,9 @@ module mzd_ldpc_decode
   logic                          parity_q           [Banks];
   logic                          desc_error_q       [Banks];
   logic                          length_error_q     [Banks];
-  logic                          fill_ptr_q;
-  logic                          decode_ptr_q;
-  logic                          drain_ptr_q;
+  logic                          fill_bank;
+  logic                          decode_bank;
+  logic                          drain_bank;
   logic                          skip_fill_q;
   logic                          skip_core_q;
   logic                          bank_error;
@@ -100,7 +100,7 @@ module mzd_ldpc_decode
   // decoding, so its status keeps its place among the blocks.
   assign fill_start   = job_valid_i && fill_ready && !ratedm_busy && !skip_fill_q;
   assign job_ready_o  = fill_start;
-  assign bank_error   = desc_error_q[decode_ptr_q] || length_error_q[decode_ptr_q];
+  assign bank_error   = desc_error_q[decode_bank] || length_error_q[decode_bank];
   assign decode_start = decode_ready && !core_busy && !skip_core_q;
   assign drain_start  = drain_ready && !egress_busy;
   assign fill_done    = ratedm_done || skip_fill_q;
@@ -108,15 +108,9 @@ module mzd_ldpc_decode
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_ptr_q   <= 1'b0;
-      decode_ptr_q <= 1'b0;
-      drain_ptr_q  <= 1'b0;
-      skip_fill_q  <= 1'b0;
-      skip_core_q  <= 1'b0;
+      skip_fill_q <= 1'b0;
+      skip_core_q <= 1'b0;
     end else begin
-      if (fill_start) fill_ptr_q <= !fill_ptr_q;
-      if (decode_done) decode_ptr_q <= !decode_ptr_q;
-      if (egress_done) drain_ptr_q <= !drain_ptr_q;
       skip_fill_q <= fill_start && job_desc_error_i;
       skip_core_q <= decode_start && bank_error;
     end
@@ -124,15 +118,15 @@ module mzd_ldpc_decode
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     always_ff @(posedge clk_i) begin
-      if (fill_start && fill_ptr_q == bank) begin
+      if (fill_start && fill_bank == bank) begin
         desc_q[bank]         <= job_desc_i;
         desc_error_q[bank]   <= job_desc_error_i;
         length_error_q[bank] <= 1'b0;
-      end else if (length_error_i && fill_ptr_q != bank) begin
-        // the block filling is the one started last
+      end else if (length_error_i && fill_bank == bank) begin
+        // the block of a length error still fills its bank
         length_error_q[bank] <= 1'b1;
       end
-      if (decode_done && decode_ptr_q == bank) begin
+      if (decode_done && decode_bank == bank) begin
         iterations_q[bank] <= skip_core_q ? '0 : core_iterations;
         parity_q[bank]     <= !skip_core_q && core_parity;
       end
@@ -200,7 +194,10 @@ module mzd_ldpc_decode
       .drain_app_rd_data_o(egress_app_rd_data),
       .drain_ch_req_i     (egress_ch_req),
       .drain_ch_addr_i    (egress_ch_addr),
-      .drain_ch_rdata_o   (egress_ch_rdata)
+      .drain_ch_rdata_o   (egress_ch_rdata),
+      .fill_bank_o        (fill_bank),
+      .decode_bank_o      (decode_bank),
+      .drain_bank_o       (drain_bank)
   );
 
   mzd_ldpc_core #(
@@ -209,7 +206,7 @@ module mzd_ldpc_decode
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (decode_start && !bank_error),
-      .desc_i       (desc_q[decode_ptr_q]),
+      .desc_i       (desc_q[decode_bank]),
       .busy_o       (core_busy),
       .done_o       (core_done),
       .iterations_o (core_iterations),
@@ -230,11 +227,11 @@ module mzd_ldpc_decode
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_i            (drain_start),
-      .desc_i             (desc_q[drain_ptr_q]),
-      .iterations_i       (iterations_q[drain_ptr_q]),
-      .parity_i           (parity_q[drain_ptr_q]),
-      .desc_error_i       (desc_error_q[drain_ptr_q]),
-      .length_error_i     (length_error_q[drain_ptr_q]),
+      .desc_i             (desc_q[drain_bank]),
+      .iterations_i       (iterations_q[drain_bank]),
+      .parity_i           (parity_q[drain_bank]),
+      .desc_error_i       (desc_error_q[drain_bank]),
+      .length_error_i     (length_error_q[drain_bank]),
       .ch_written_i       (drain_written),
       .busy_o             (egress_busy),
       .done_o             (egress_done),
@@ -257,6 +254,9 @@ module mzd_ldpc_decode
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_length_error_while_filling :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) length_error_i |-> ratedm_busy);
+
   a_no_beats_for_an_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip_fill_q |-> !beat_ready_o);
 
