@@ -194,3 +194,31 @@ the table's generator with a cycle model of this pipeline. The order reads
 first the columns that the previous layer does not write, and the shared
 columns in the order the previous layer writes them. It affects throughput
 only.
+
+5. Lane Shifters
+================
+
+Every lane shift of the decoder uses one zero-fill shifter,
+``mzd_ldpc_shift``. Shifted down by s, output lane i takes input lane i + s.
+Shifted up by s, it takes input lane i - s. A lane whose source lies outside
+the input is 0. The shifter holds one level of 2:1 multiplexers per bit of s
+and no register, so it adds no cycle to the stage that contains it.
+
+The rotation modulo Z of the core (``mzd_ldpc_rotate``) is built from two
+shifters on the ZMAX lanes. Lanes below Z - s take the shift down by s, and
+lanes Z - s to Z - 1 take the shift up by Z - s. Lanes from Z upward are 0.
+S1 rotates by s and W2 by Z - s, which returns the lanes to column order.
+
+The table lists the shifters. Lane shifts have ``ceil(log2(ZMAX + 1))`` bits
+(9 at ZMAX 384), and offsets within a beat have 5 bits.
+
+============================  ========  =========  =================  ===================================
+Instance                      Lanes in  Lanes out  Shift              Use
+============================  ========  =========  =================  ===================================
+core ``u_forward``            ZMAX      ZMAX       rotation by s      S1, APP word to row order
+core ``u_inverse``            ZMAX      ZMAX       rotation by Z - s  W2, back to column order
+rate recovery ``u_from_src``  32        32         down by offset     LLRs of a segment to position 0
+rate recovery ``u_to_lane``   32        ZMAX       up by lane         segment to its lanes of the CH word
+output ``u_from_lane``        ZMAX      32         down by lane       lanes of a segment to position 0
+output ``u_to_offset``        32        32         up by offset       segment to its offset in the beat
+============================  ========  =========  =================  ===================================

@@ -5,6 +5,7 @@ rtl/common/mzd_ram_1r1w.sv
 rtl/common/mzd_rst_sync.sv
 rtl/ldpc/mzd_ldpc_bg_rom.sv
 rtl/ldpc/mzd_ldpc_shift.sv
+rtl/ldpc/mzd_ldpc_rotate.sv
 rtl/ldpc/mzd_ldpc_cnu.sv
 rtl/ldpc/mzd_ldpc_seq.sv
 rtl/ldpc/mzd_ldpc_core.sv

@@ -252,7 +252,7 @@ module mzd_ldpc_core
     end
   end
 
-  mzd_ldpc_shift #(
+  mzd_ldpc_rotate #(
       .Lanes(ZMax),
       .LaneW(AppW)
   ) u_forward (
@@ -491,7 +491,7 @@ module mzd_ldpc_core
     end
   end
 
-  mzd_ldpc_shift #(
+  mzd_ldpc_rotate #(
       .Lanes(ZMax),
       .LaneW(AppW)
   ) u_inverse (

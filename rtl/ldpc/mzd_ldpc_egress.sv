@@ -47,7 +47,7 @@ module mzd_ldpc_egress
 
   localparam int unsigned PackW = BeatW + ZMax;
   localparam int unsigned FillW = $clog2(PackW + 1);
-  localparam int unsigned LaneW = $clog2(ZMax + 1);
+  localparam int unsigned LaneShiftW = $clog2(ZMax + 1);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned CrcW = 24;
@@ -403,47 +403,28 @@ module mzd_ldpc_egress
   end
 
   // lanes lane to lane + count - 1 of the word into the beat from offset on
-  for (genvar level = 0; level <= LaneW; level++) begin : g_down
-    localparam int unsigned Step = (1 << level) >> 1;
-    logic [LlrW-1:0] stage[ZMax];
+  mzd_ldpc_shift #(
+      .InLanes (ZMax),
+      .OutLanes(BeatLlrs),
+      .LaneW   (LlrW),
+      .ShiftW  (LaneShiftW),
+      .Up      (1'b0)
+  ) u_from_lane (
+      .shift_i(LaneShiftW'(seg_lane_q)),
+      .data_i (values),
+      .data_o (picked)
+  );
 
-    for (genvar lane_index = 0; lane_index < ZMax; lane_index++) begin : g_lane
-      if (level == 0) begin : g_input
-        assign stage[lane_index] = values[lane_index];
-      end else if (lane_index + Step < ZMax) begin : g_take
-        assign stage[lane_index] = seg_lane_q[level-1] ? g_down[level-1].stage[lane_index+Step]
-                                                       : g_down[level-1].stage[lane_index];
-      end else begin : g_fill
-        assign stage[lane_index] = seg_lane_q[level-1] ? '0 : g_down[level-1].stage[lane_index];
-      end
-    end
-  end
-
-  for (genvar llr = 0; llr < BeatLlrs; llr++) begin : g_pick
-    if (llr < ZMax) begin : g_lane
-      assign picked[llr] = g_down[LaneW].stage[llr];
-    end else begin : g_zero
-      assign picked[llr] = '0;
-    end
-  end
-
-  for (genvar level = 0; level <= SrcW; level++) begin : g_up
-    localparam int unsigned Step = (1 << level) >> 1;
-    llr_beat_t stage;
-
-    for (genvar llr = 0; llr < BeatLlrs; llr++) begin : g_llr
-      if (level == 0) begin : g_input
-        assign stage[llr] = picked[llr];
-      end else if (llr >= Step) begin : g_take
-        assign stage[llr] = seg_offset_q[level-1] ? g_up[level-1].stage[llr-Step]
-                                                  : g_up[level-1].stage[llr];
-      end else begin : g_fill
-        assign stage[llr] = seg_offset_q[level-1] ? '0 : g_up[level-1].stage[llr];
-      end
-    end
-  end
-
-  assign placed = g_up[SrcW].stage;
+  mzd_ldpc_shift #(
+      .InLanes(BeatLlrs),
+      .LaneW  (LlrW),
+      .ShiftW (SrcW),
+      .Up     (1'b1)
+  ) u_to_offset (
+      .shift_i(seg_offset_q),
+      .data_i (picked),
+      .data_o (placed)
+  );
 
   assign placed_mask = BeatLlrs'(((64'(1) << seg_count_q) - 1) << seg_offset_q);
 

@@ -40,7 +40,7 @@ module mzd_ldpc_ratedm
 );
 
   localparam int unsigned PosW = NcbW;
-  localparam int unsigned LaneW = $clog2(ZMax + 1);
+  localparam int unsigned LaneShiftW = $clog2(ZMax + 1);
   localparam int unsigned BaseW = PosW + 2;
 
   typedef enum logic [2:0] {
@@ -217,48 +217,30 @@ module mzd_ldpc_ratedm
   // ===========================================================================
   assign beat = beat_data_i;
 
-  for (genvar level = 0; level <= SrcW; level++) begin : g_src
-    localparam int unsigned Step = (1 << level) >> 1;
-    beat_t stage;
+  mzd_ldpc_shift #(
+      .InLanes(BeatLlrs),
+      .LaneW  (LlrW),
+      .ShiftW (SrcW),
+      .Up     (1'b0)
+  ) u_from_src (
+      .shift_i(src_q),
+      .data_i (beat),
+      .data_o (from_src)
+  );
 
-    if (level == 0) begin : g_input
-      assign stage = beat;
-    end else begin : g_shift
-      for (genvar llr = 0; llr < BeatLlrs; llr++) begin : g_llr
-        if (llr + Step < BeatLlrs) begin : g_take
-          assign stage[llr] = src_q[level-1] ? g_src[level-1].stage[llr+Step]
-                                             : g_src[level-1].stage[llr];
-        end else begin : g_fill
-          assign stage[llr] = src_q[level-1] ? '0 : g_src[level-1].stage[llr];
-        end
-      end
-    end
-  end
-
-  assign from_src = g_src[SrcW].stage;
-
-  for (genvar level = 0; level <= LaneW; level++) begin : g_lane
-    localparam int unsigned Step = (1 << level) >> 1;
-    logic [LlrW-1:0] stage[ZMax];
-
-    for (genvar lane = 0; lane < ZMax; lane++) begin : g_shift
-      if (level == 0) begin : g_input
-        if (lane < BeatLlrs) begin : g_llr
-          assign stage[lane] = from_src[lane];
-        end else begin : g_zero
-          assign stage[lane] = '0;
-        end
-      end else if (lane >= Step) begin : g_take
-        assign stage[lane] = lane_q[level-1] ? g_lane[level-1].stage[lane-Step]
-                                             : g_lane[level-1].stage[lane];
-      end else begin : g_fill
-        assign stage[lane] = lane_q[level-1] ? '0 : g_lane[level-1].stage[lane];
-      end
-    end
-  end
+  mzd_ldpc_shift #(
+      .InLanes (BeatLlrs),
+      .OutLanes(ZMax),
+      .LaneW   (LlrW),
+      .ShiftW  (LaneShiftW),
+      .Up      (1'b1)
+  ) u_to_lane (
+      .shift_i(LaneShiftW'(lane_q)),
+      .data_i (from_src),
+      .data_o (placed)
+  );
 
   for (genvar lane = 0; lane < ZMax; lane++) begin : g_place
-    assign placed[lane] = g_lane[LaneW].stage[lane];
     assign placed_mask[lane] = (ZW'(lane) >= lane_q) && (ZW'(lane) < lane_q + ZW'(count));
   end
 

@@ -13,6 +13,7 @@ CORE_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
             rtl/common/mzd_ram_1r1w.sv \
             rtl/ldpc/mzd_ldpc_bg_rom.sv \
             rtl/ldpc/mzd_ldpc_shift.sv \
+            rtl/ldpc/mzd_ldpc_rotate.sv \
             rtl/ldpc/mzd_ldpc_cnu.sv \
             rtl/ldpc/mzd_ldpc_seq.sv \
             rtl/ldpc/mzd_ldpc_core.sv
@@ -52,8 +53,10 @@ $(BUILD)/core32/Vtb_ldpc_core: $(CORE_RTL) $(CORE_TB)
 	verilator $(VFLAGS) +define+LDPC_ZMAX=32 $(COVERAGE_FLAGS) --top-module tb_ldpc_core -Mdir $(@D) \
 	    $(CORE_RTL) $(CORE_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
-$(BUILD)/shift/Vtb_ldpc_shift: rtl/ldpc/mzd_ldpc_shift.sv dv/unit/ldpc_core/tb_ldpc_shift.sv
+SHIFT_RTL := rtl/ldpc/mzd_ldpc_shift.sv rtl/ldpc/mzd_ldpc_rotate.sv
+SHIFT_TB  := dv/unit/ldpc_core/tb_ldpc_shift.sv
+
+$(BUILD)/shift/Vtb_ldpc_shift: $(SHIFT_RTL) $(SHIFT_TB)
 	mkdir -p $(@D)
 	verilator $(VFLAGS) +define+LDPC_ZMAX=384 --top-module tb_ldpc_shift -Mdir $(@D) \
-	    rtl/ldpc/mzd_ldpc_shift.sv dv/unit/ldpc_core/tb_ldpc_shift.sv > $(@D)/build.log 2>&1 \
-	    || (cat $(@D)/build.log; exit 1)
+	    $(SHIFT_RTL) $(SHIFT_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)

@@ -11,6 +11,7 @@ EGRESS_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
               rtl/common/mzd_fifo.sv \
               rtl/common/mzd_ram_sp.sv \
               rtl/common/mzd_ram_1r1w.sv \
+              rtl/ldpc/mzd_ldpc_shift.sv \
               rtl/ldpc/mzd_ldpc_walk.sv \
               rtl/ldpc/mzd_ldpc_k0.sv \
               rtl/ldpc/mzd_ldpc_egress.sv

@@ -10,6 +10,7 @@ JOBS   ?= $(shell nproc)
 RATEDM_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
               rtl/common/mzd_ram_sp.sv \
               rtl/common/mzd_ram_1r1w.sv \
+              rtl/ldpc/mzd_ldpc_shift.sv \
               rtl/ldpc/mzd_ldpc_walk.sv \
               rtl/ldpc/mzd_ldpc_k0.sv \
               rtl/ldpc/mzd_ldpc_ratedm.sv
