@@ -30,7 +30,7 @@ UNIT_TESTS.update({"tree": "unit:tree/run-k16", "llr": "unit:llr/run_k16",
 # units of the LDPC decoder share one folder
 UNIT_FILES = {
     "ldpc": ["rtl/ldpc/mzd_ldpc_cnu.sv", "rtl/ldpc/mzd_ldpc_core.sv", "rtl/ldpc/mzd_ldpc_seq.sv",
-             "rtl/ldpc/mzd_ldpc_shift.sv"],
+             "rtl/ldpc/mzd_ldpc_shift.sv", "rtl/ldpc/mzd_ldpc_rotate.sv"],
     "ldpc_ratedm": ["rtl/ldpc/mzd_ldpc_k0.sv", "rtl/ldpc/mzd_ldpc_ratedm.sv",
                     "rtl/ldpc/mzd_ldpc_walk.sv"],
     "ldpc_egress": ["rtl/ldpc/mzd_ldpc_egress.sv"],
