@@ -577,6 +577,7 @@ facts, formats and decoding rules in `doc/ldpc_datapath.rst`.
 The decoder provides the following. Each item names the tests that exercise it.
 
 - Every lifting size up to ZMAX (384 by default), both base graphs, 4 to 46 or 42 layers, 1 to 31 iterations, with `V mod Z` by restoring subtraction and two rotators modulo Z (`unit:ldpc_core`).
+- One zero-fill lane shifter, `mzd_ldpc_shift`, is used for the two rotators modulo Z of the core (`mzd_ldpc_rotate`), the lane placement of rate recovery and the gather of the output (`unit:ldpc_core`, `unit:ldpc_ratedm`, `unit:ldpc_egress`).
 - One edge per cycle with Z lanes, a column scoreboard, at most three layers open (one accumulating and two finalized records), a C2V record RAM and a Q FIFO in a 1R1W RAM; L of 6 cycles; early termination with no write of the next iteration before the decision and the reads in flight abandoned (`unit:ldpc_core`).
 - k0 of every rv without a divider, the buffer walk with wrap at Ncb and filler skip, repetition, HARQ_IN, combining in the order of k with saturation, and APP initialization with punctured columns at 0 and fillers at +511 (`unit:ldpc_ratedm`).
 - Status with iterations, PARITY and CRC_OK (CRC24A, CRC24B, CRC16), hard bits, soft LLRs sat8(APP - CH) in the order of e_k, and the HARQ buffer, on a 256-bit stream with TDEST (`unit:ldpc_egress`).
@@ -594,6 +595,7 @@ they measured.
 |---|---|---|---|---|
 | Bit-true match of the core | 34 blocks per build: both graphs at the largest Z, every lifting set, m from 4 to its largest, early termination in the first and a later iteration followed back to back by a block of the same graph, 1 and 31 iterations, fillers, full-scale LLRs, offsets 0 to 7 | every APP word, iteration count and PARITY equal | equal on every block | `make test-unit-ldpc_core` |
 | Rotators | every lifting size up to 384 (51) and every shift, forward and inverse | 4,479 cases correct | all | `make test-unit-ldpc_core` |
+| Zero-fill shifters | the shapes of rate recovery and the output: every 9-bit amount (512) up from 32 lanes to 384 and down from 384 to 32, every 5-bit amount (32) up and down on 32 lanes | every output lane correct | all | `make test-unit-ldpc_core` |
 | Cycles per iteration | BG1, Z 384, m 46, 8 iterations | 434.6 | about 500 at L = 8 | `make test-unit-ldpc_core` |
 | Cycles per iteration | BG2, Z 384, m 42, 8 iterations | 305.8 | about 350 at L = 8 | `make test-unit-ldpc_core` |
 | L, read of a layer's last edge to write of its first | the same blocks | 6 cycles | at most 8 | `make test-unit-ldpc_core` |
