@@ -139,10 +139,13 @@ no error and is returned with its status.
 6. Registers
 ============
 
-Registers are 32 bits wide at word addresses. Address bits 1:0, the write
-strobes and the protection bits are ignored. An access to an unmapped
-address or a write to a read-only one returns SLVERR and changes nothing.
-Reads of unmapped addresses return zero.
+6.1 Map
+-------
+
+Registers are 32 bits wide at word addresses. Address bits 1:0 and the
+protection bits are ignored. An access to an unmapped address or a write to
+a read-only one returns SLVERR and changes nothing. Reads of unmapped
+addresses return zero. The table lists the registers.
 
 =======  ===========  ======  ========  ===================================================
 Offset   Name         Access  Reset     Fields
@@ -162,6 +165,26 @@ Offset   Name         Access  Reset     Fields
 
 A STATUS bit that is set in the cycle of its clear stays set. The counters
 wrap at 2^32. ``irq_o`` is the OR of STATUS and IRQ_ENABLE.
+
+6.2 Write Strobes
+-----------------
+
+Write strobes are honoured per byte. A write merges the bytes whose strobe
+is set into the current value, and the refusal of an ITER_CAP of 0 is
+decided on the merged value. The table gives the effect of a write on one
+byte of a register.
+
+======  ===============================  ==============================
+Access  Byte with its strobe set         Byte with its strobe clear
+======  ===============================  ==============================
+RW      takes the written byte           keeps its value
+RW1C    bits written 1 are cleared       no effect
+RO      none, the write returns SLVERR   none, the write returns SLVERR
+======  ===============================  ==============================
+
+Every field lies in byte 0. A write with WSTRB[0] clear to a writable
+register therefore changes no register and returns OKAY, and this includes
+a write of 0 to ITER_CAP.
 
 7. Flow Control and Reset
 =========================

@@ -12,7 +12,7 @@ module mzd_ldpc_csr
     input logic clk_i,
     input logic rst_ni,
 
-    // AXI4-Lite, protection, strobes and address bits 1:0 ignored
+    // AXI4-Lite, protection and address bits 1:0 ignored
     // verilator lint_off UNUSEDSIGNAL
     input  axil_req_t axil_req_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -66,9 +66,12 @@ module mzd_ldpc_csr
 
   logic                 write;
   logic [AxilAddrW-1:0] write_addr;
+  logic [AxilDataW-1:0] write_data;
+  logic [AxilDataW-1:0] write_mask;
+  logic [AxilDataW-1:0] write_old;
   // verilator lint_off UNUSEDSIGNAL
   // the widest field is 5 bits
-  logic [AxilDataW-1:0] write_data;
+  logic [AxilDataW-1:0] write_value;
   // verilator lint_on UNUSEDSIGNAL
   logic                 write_error;
   logic                 b_valid_q;
@@ -89,11 +92,32 @@ module mzd_ldpc_csr
   assign write_addr = {axil_req_i.aw_addr[AxilAddrW-1:2], 2'b00};
   assign write_data = axil_req_i.w_data;
 
+  // byte strobes to a bit mask
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < AxilDataW / 8; byte_index++) begin
+      write_mask[8*byte_index+:8] = {8{axil_req_i.w_strb[byte_index]}};
+    end
+  end
+
+  // A byte without its strobe keeps the current value. STATUS merges into 0,
+  // so write_value holds the bits to clear.
+  always_comb begin
+    unique case (write_addr)
+      RegCtrl:      write_old = AxilDataW'(enable_q);
+      RegOffset:    write_old = AxilDataW'(offset_q);
+      RegIterCap:   write_old = AxilDataW'(cap_q);
+      RegIrqEnable: write_old = AxilDataW'(irq_enable_q);
+      default:      write_old = '0;
+    endcase
+  end
+
+  assign write_value = (write_old & ~write_mask) | (write_data & write_mask);
+
   // refused: an unmapped or read-only address, and an iteration cap of 0
   always_comb begin
     unique case (write_addr)
       RegCtrl, RegOffset, RegStatus, RegIrqEnable: write_error = 1'b0;
-      RegIterCap: write_error = (write_data[IterW-1:0] == '0);
+      RegIterCap: write_error = (write_value[IterW-1:0] == '0);
       default: write_error = 1'b1;
     endcase
   end
@@ -176,11 +200,11 @@ module mzd_ldpc_csr
       status_q <= status_q | status_set;
       if (write && !write_error) begin
         unique case (write_addr)
-          RegCtrl:      enable_q <= write_data[0];
-          RegOffset:    offset_q <= write_data[OffsetW-1:0];
-          RegIterCap:   cap_q <= write_data[IterW-1:0];
-          RegStatus:    status_q <= (status_q & ~write_data[StatusW-1:0]) | status_set;
-          RegIrqEnable: irq_enable_q <= write_data[StatusW-1:0];
+          RegCtrl:      enable_q <= write_value[0];
+          RegOffset:    offset_q <= write_value[OffsetW-1:0];
+          RegIterCap:   cap_q <= write_value[IterW-1:0];
+          RegStatus:    status_q <= (status_q & ~write_value[StatusW-1:0]) | status_set;
+          RegIrqEnable: irq_enable_q <= write_value[StatusW-1:0];
           default:      ;
         endcase
       end
@@ -214,6 +238,13 @@ module mzd_ldpc_csr
 
   a_cap_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cap_q != '0);
+
+  // every field sits in byte 0
+  a_byte0_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write && !axil_req_i.w_strb[0] |=> $stable(
+      {enable_q, offset_q, cap_q, irq_enable_q}
+  ));
 `endif
 
 endmodule

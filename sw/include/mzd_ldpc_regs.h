@@ -4,7 +4,7 @@
 #ifndef MZD_LDPC_REGS_H
 #define MZD_LDPC_REGS_H
 
-/* Registers */
+/* Registers, written per byte under WSTRB, with every field in byte 0 */
 #define MZD_LDPC_ID               0x000u
 #define MZD_LDPC_BUILD            0x004u
 #define MZD_LDPC_CTRL             0x008u
