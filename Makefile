@@ -17,7 +17,7 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
               weight_change isolation_format isolation_pivot order_256qam flush_credit_hold cover_points \
               prep_bound_cell
 EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness corner:1_4_4_1 corner:8_16_32_4 \
-               corner:8_16_32_4/throughput_k32
+               corner:8_16_32_4/throughput_k32 unit:ldpc_top/run-wstrb
 
 .PHONY: all lint test coverage elab formal synth pnr gatesim mutants clean
 

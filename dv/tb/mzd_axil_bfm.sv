@@ -119,4 +119,28 @@ module mzd_axil_bfm #(
     r_ready <= 1'b0;
   endtask
 
+  // Holds AW and W valid from now on, so a write issued in reset is taken at the first legal edge.
+  task automatic write_now(input logic [AddrW-1:0] addr, input logic [DataW-1:0] data,
+                           output logic [1:0] resp);
+    aw_addr = addr;
+    aw_valid = 1'b1;
+    w_data = data;
+    w_strb = 4'hF;
+    w_valid = 1'b1;
+    fork
+      begin
+        do @(posedge clk_i); while (!(aw_valid && rsp_i.aw_ready));
+        aw_valid <= 1'b0;
+      end
+      begin
+        do @(posedge clk_i); while (!(w_valid && rsp_i.w_ready));
+        w_valid <= 1'b0;
+      end
+    join
+    b_ready <= 1'b1;
+    do @(posedge clk_i); while (!(rsp_i.b_valid && b_ready));
+    resp = rsp_i.b_resp;
+    b_ready <= 1'b0;
+  endtask
+
 endmodule

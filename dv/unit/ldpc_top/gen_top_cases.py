@@ -1,13 +1,20 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen_top_cases.py : packets, register writes and expected output of the top
+# gen_top_cases.py : packets and expected output of the LDPC top
 # =============================================================================
 """Writes one line per packet to packets.txt and per packet its input beats
 (with TLAST) and the expected output beats.
 
 packets.txt: name, offset register, iteration cap register, input beats,
 output beats, counted (1 for a decoded block, 2 for a discarded packet),
-failed, iterations.
+failed, iterations, action.
+
+The action tells the testbench what to do around the packet: "-" nothing,
+"disable" clears CTRL.ENABLE once the descriptor is taken and holds the next
+descriptor, "stall" holds the output before the packet's first beat,
+"reset_fill", "reset_decode" and "reset_drain" reset the decoder while the
+packet's bank fills, decodes or drains. The packet after a reset runs with
+the reset values of the registers.
 """
 
 import argparse
@@ -25,6 +32,9 @@ FIELDS = {"tag": (0, 16), "bg2": (16, 1), "harq_in": (17, 1), "harq_out": (18, 1
           "soft_out": (19, 1), "early": (20, 1), "crc": (21, 2), "iterations": (24, 5),
           "z": (32, 9), "layers": (48, 6), "fillers": (64, 14), "ncb": (80, 15), "rv": (96, 2),
           "e": (128, 17)}
+
+OFFSET_RESET = 2
+CAP_RESET = 31
 
 
 def descriptor(spec):
@@ -49,63 +59,101 @@ def good_packet(spec, rng, offset, cap):
     return inputs, beats, run, failed
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--zmax", type=int, default=model.ZMAX_DEFAULT)
-    parser.add_argument("--seed", type=int, default=13)
-    args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
-    rng = np.random.default_rng(args.seed)
-    sizes = model.lifting_sizes(args.zmax)
+class PacketList:
+    """Packets in input order; registers carry over until a packet names new
+    values or a reset puts them back."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.packets = []
+        self.offset = OFFSET_RESET
+        self.cap = CAP_RESET
+
+    def add(self, name, inputs, lasts, outputs, counted=0, failed=0, iterations=0,
+            action="-"):
+        self.packets.append((name, inputs, lasts, outputs, self.offset, self.cap, counted,
+                             failed, iterations, action))
+        if action.startswith("reset"):
+            self.offset, self.cap = OFFSET_RESET, CAP_RESET
+
+    def add_good(self, name, spec, offset=None, cap=None, action="-"):
+        self.offset = self.offset if offset is None else offset
+        self.cap = self.cap if cap is None else cap
+        inputs, beats, run, failed = good_packet(spec, self.rng, self.offset, self.cap)
+        lasts = [0] * (len(inputs) - 1) + [1]
+        self.add(name, inputs, lasts, beats, 1, failed, run, action)
+
+    def add_error(self, name, inputs, lasts, outputs):
+        self.add(name, inputs, lasts, outputs, counted=2 if outputs else 0)
+
+    def write(self, out):
+        lines = []
+        for index, packet in enumerate(self.packets):
+            name, inputs, lasts, outputs, offset, cap, counted, failed, run, action = packet
+            stem = os.path.join(out, f"packet{index}")
+            with open(stem + "_in.txt", "w") as handle:
+                handle.write("".join(f"{last} {beat:064x}\n" for beat, last in zip(inputs, lasts)))
+            with open(stem + "_out.txt", "w") as handle:
+                handle.write("".join(f"{d} {l} {b:064x}\n" for d, l, b in outputs))
+            lines.append(f"{name} {offset} {cap} {len(inputs)} {len(outputs)} {counted} "
+                         f"{failed} {run} {action}")
+        with open(os.path.join(out, "packets.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        return len(lines)
+
+
+# =============================================================================
+# Errors and register changes, every build
+# =============================================================================
+
+def errors_and_registers(packets, sizes, rng):
     top = max(sizes)
     mid = 16 if 16 in sizes else top
-    packets = []
-
-    def add(name, inputs, lasts, outputs, offset=2, cap=31, counted=0, failed=0, iterations=0):
-        packets.append((name, inputs, lasts, outputs, offset, cap, counted, failed, iterations))
-
-    def add_good(name, spec, offset=2, cap=31):
-        inputs, beats, run, failed = good_packet(spec, rng, offset, cap)
-        lasts = [0] * (len(inputs) - 1) + [1]
-        add(name, inputs, lasts, beats, offset, cap, 1, failed, run)
-        return inputs
-
     base = dict(crc=1, soft_out=1, harq_out=1)
-    add_good("first", spec_of("first", 1, mid, **base, tag=1, snr=0.0))
-    # a descriptor outside its rules, with a payload discarded through TLAST
+    packets.add_good("first", spec_of("first", 1, mid, **base, tag=1, snr=0.0))
+
+    # bad descriptor, payload discarded through TLAST
     bad = dict(spec_of("bad_z", 1, mid, tag=2), z=17)
-    add("bad_z", [descriptor(bad), 1, 2, 3], [0, 0, 0, 1],
-        [(0, 1, model.status_beat(2, desc=1))], counted=2)
-    add_good("after_bad_z", spec_of("after_bad_z", 2, mid, **base, tag=3, harq_in=1, snr=0.0))
-    # a bad descriptor that is the whole packet
+    packets.add_error("bad_z", [descriptor(bad), 1, 2, 3], [0, 0, 0, 1],
+                      [(0, 1, model.status_beat(2, desc=1))])
+    packets.add_good("after_bad_z", spec_of("after_bad_z", 2, mid, **base, tag=3, harq_in=1,
+                                            snr=0.0))
+
+    # bad descriptor that is the whole packet
     bad = dict(spec_of("bad_m", 2, mid, tag=4), layers=43)
-    add("bad_m", [descriptor(bad)], [1], [(0, 1, model.status_beat(4, desc=1))], counted=2)
-    # every other rule
+    packets.add_error("bad_m", [descriptor(bad)], [1], [(0, 1, model.status_beat(4, desc=1))])
+
+    # the other rules
     for index, change in enumerate((dict(layers=3), dict(fillers=20 * mid), dict(ncb=20 * mid - 1),
                                     dict(ncb=66 * mid + 1), dict(e=0), dict(iterations=0))):
         bad = dict(spec_of(f"bad{index}", 1, mid, tag=10 + index), **change)
-        add(f"bad_rule{index}", [descriptor(bad), 5], [0, 1],
-            [(0, 1, model.status_beat(10 + index, desc=1))], counted=2)
-    # TLAST before the declared end: status LENGTH only, the next packet is intact
+        packets.add_error(f"bad_rule{index}", [descriptor(bad), 5], [0, 1],
+                          [(0, 1, model.status_beat(10 + index, desc=1))])
+
+    # early TLAST, the next packet intact
     spec = spec_of("short", 1, mid, tag=20, e=40 * mid)
-    inputs = [descriptor(spec)] + [7] * 5
-    add("short", inputs, [0] * 5 + [1], [(0, 1, model.status_beat(20, length=1))], counted=2)
-    add_good("after_short", spec_of("after_short", 1, mid, **base, tag=21, snr=0.0))
-    # a good descriptor that ends its packet
+    packets.add_error("short", [descriptor(spec)] + [7] * 5, [0] * 5 + [1],
+                      [(0, 1, model.status_beat(20, length=1))])
+    packets.add_good("after_short", spec_of("after_short", 1, mid, **base, tag=21, snr=0.0))
+
+    # good descriptor that ends its packet
     spec = spec_of("desc_only", 2, mid, tag=22)
-    add("desc_only", [descriptor(spec)], [1], [(0, 1, model.status_beat(22, length=1))], counted=2)
-    # no TLAST on the declared last beat: the next packet is lost without a status
+    packets.add_error("desc_only", [descriptor(spec)], [1],
+                      [(0, 1, model.status_beat(22, length=1))])
+
+    # missing TLAST: the next packet is lost without a status
     spec = spec_of("no_tlast", 2, mid, tag=23, e=50)
-    add("no_tlast", [descriptor(spec), 8, 9], [0, 0, 0],
-        [(0, 1, model.status_beat(23, length=1))], counted=2)
+    packets.add_error("no_tlast", [descriptor(spec), 8, 9], [0, 0, 0],
+                      [(0, 1, model.status_beat(23, length=1))])
     lost = spec_of("lost", 1, mid, tag=24, e=33)
-    add("lost", [descriptor(lost), 1, 2], [0, 0, 1], [], counted=0)
-    # register changes between blocks take effect at the next descriptor
-    add_good("offset7", spec_of("offset7", 1, mid, **base, tag=25, snr=-1.0), offset=7)
-    add_good("cap3", spec_of("cap3", 2, mid, **base, tag=26, snr=-3.0, iterations=20), offset=0,
-             cap=3)
-    add_good("large", spec_of("large", 1, top, tag=27, crc=2, early=1, snr=1.0))
+    packets.add_error("lost", [descriptor(lost), 1, 2], [0, 0, 1], [])
+
+    # register changes between blocks
+    packets.add_good("offset7", spec_of("offset7", 1, mid, **base, tag=25, snr=-1.0), offset=7)
+    packets.add_good("cap3", spec_of("cap3", 2, mid, **base, tag=26, snr=-3.0, iterations=20),
+                     offset=0, cap=3)
+    packets.add_good("large", spec_of("large", 1, top, tag=27, crc=2, early=1, snr=1.0),
+                     offset=2, cap=31)
     for index in range(6):
         graph = int(rng.integers(1, 3))
         z = int(rng.choice(list(sizes)))
@@ -119,22 +167,92 @@ def main():
                        early=int(rng.integers(0, 2)), crc=int(rng.integers(0, 4)),
                        harq_in=int(rng.integers(0, 2)), harq_out=int(rng.integers(0, 2)),
                        soft_out=int(rng.integers(0, 2)), snr=float(rng.uniform(-2.0, 3.0)))
-        add_good(f"mixed{index}", spec, offset=int(rng.integers(0, 8)),
-                 cap=int(rng.integers(1, 32)))
+        packets.add_good(f"mixed{index}", spec, offset=int(rng.integers(0, 8)),
+                         cap=int(rng.integers(1, 32)))
 
-    lines = []
-    for index, (name, inputs, lasts, outputs, offset, cap, counted, failed, run) in \
-            enumerate(packets):
-        stem = os.path.join(args.out, f"packet{index}")
-        with open(stem + "_in.txt", "w") as handle:
-            handle.write("\n".join(f"{last} {beat:064x}" for beat, last in zip(inputs, lasts))
-                         + "\n")
-        with open(stem + "_out.txt", "w") as handle:
-            handle.write("".join(f"{d} {l} {b:064x}\n" for d, l, b in outputs))
-        lines.append(f"{name} {offset} {cap} {len(inputs)} {len(outputs)} {counted} {failed} {run}")
-    with open(os.path.join(args.out, "packets.txt"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    print(f"{len(lines)} packets in {args.out}")
+
+# =============================================================================
+# Limits, ZMAX 32 build only
+# =============================================================================
+
+def enable_and_stall(packets, top):
+    base = dict(crc=1, soft_out=1, harq_out=1)
+
+    # enable cleared while a payload streams in
+    packets.add_good("enable_off", spec_of("enable_off", 1, top, **base, tag=40, snr=0.5),
+                     action="disable")
+    packets.add_good("enable_on", spec_of("enable_on", 2, top, **base, tag=41, snr=0.5))
+
+    # long output stall with the input kept busy behind it
+    packets.add_good("stall_head", spec_of("stall_head", 1, top, **base, tag=42, harq_in=1,
+                                           snr=0.5), action="stall")
+    for index in range(3):
+        graph = 1 + index % 2
+        packets.add_good(f"stall_behind{index}",
+                         spec_of(f"stall_behind{index}", graph, top, **base, tag=43 + index,
+                                 harq_in=index % 2, snr=0.5))
+
+
+def every_size(packets, sizes):
+    """Both graphs at every lifting size of the build, options rotating."""
+    tag = 100
+    for z in sizes:
+        for graph in (1, 2):
+            kb = model.GRAPH[graph]["kb"]
+            n = (66 if graph == 1 else 50) * z
+            fillers = (tag % 3) * ((kb - 2) * z // 4)
+            k_info = kb * z - fillers
+            crc = (tag % 4) if k_info > 40 else 0
+            spec = spec_of(f"size_bg{graph}_z{z}", graph, z, tag=tag, fillers=fillers,
+                           ncb=n - (tag % 2) * z, rv=tag % 4, e=n - fillers + (tag % 5) * z,
+                           iterations=6, early=1, crc=crc, harq_in=tag % 2,
+                           harq_out=(tag // 2) % 2, soft_out=(tag // 4) % 2, snr=1.5)
+            packets.add_good(spec["name"], spec)
+            tag += 1
+
+
+def resets(packets, top):
+    base = dict(crc=1, soft_out=1, harq_out=1)
+    follow = 0
+
+    def two_after(kind):
+        nonlocal follow
+        for index in range(2):
+            graph = 1 + (follow + index) % 2
+            name = f"after_{kind}{index}"
+            packets.add_good(name, spec_of(name, graph, top, **base, tag=60 + follow + index,
+                                           harq_in=index, snr=0.5))
+        follow += 2
+
+    packets.add_good("reset_fill", spec_of("reset_fill", 1, top, **base, tag=50, harq_in=1),
+                     offset=OFFSET_RESET, cap=CAP_RESET, action="reset_fill")
+    two_after("fill")
+    packets.add_good("reset_decode", spec_of("reset_decode", 1, top, **base, tag=51,
+                                             iterations=31, snr=-3.0),
+                     action="reset_decode")
+    two_after("decode")
+    packets.add_good("reset_drain", spec_of("reset_drain", 2, top, **base, tag=52, harq_in=1),
+                     action="reset_drain")
+    two_after("drain")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--zmax", type=int, default=model.ZMAX_DEFAULT)
+    parser.add_argument("--seed", type=int, default=13)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    sizes = model.lifting_sizes(args.zmax)
+    packets = PacketList(rng)
+    errors_and_registers(packets, sizes, rng)
+    if args.zmax <= 32:
+        top = max(sizes)
+        enable_and_stall(packets, top)
+        every_size(packets, sizes)
+        resets(packets, top)
+    print(f"{packets.write(args.out)} packets in {args.out}")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_ldpc_top.sv : mzd_ldpc_top with packets, errors and registers
+// tb_ldpc_top.sv : mzd_ldpc_top with packets, errors, resets and registers
 // =============================================================================
 
 `ifndef LDPC_ZMAX
@@ -12,7 +12,13 @@ module tb_ldpc_top;
   localparam int unsigned ZMax = `LDPC_ZMAX;
   localparam mzd_ldpc_cfg_t Cfg = '{zmax: ZMax};
   localparam int unsigned MaxBeats = 16384;
-  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned ProgressCycles = 60_000;
+  localparam longint TotalCycles = 3_000_000;
+  localparam int unsigned StallCycles = 6_000;
+  localparam int unsigned DecodeHold = 300;
+  localparam int unsigned DisabledHold = 64;
+  localparam int unsigned ResetCycles = 6;
+  localparam int unsigned SyncStages = 2;
 
   // register offsets and values from the C header
   `include "ldpc_regs.svh"
@@ -26,7 +32,15 @@ module tb_ldpc_top;
     int unsigned counted;
     int unsigned failed;
     int unsigned iterations;
+    string       action;
   } packet_t;
+
+  typedef enum int {
+    KindNone,
+    KindBlock,
+    KindDesc,
+    KindLength
+  } kind_e;
 
   logic clk = 1'b0;
   // Reset falls at time zero as an event, so that the asynchronous reset of
@@ -56,25 +70,51 @@ module tb_ldpc_top;
       .irq_o         (irq)
   );
 
-  string   case_dir;
-  string   phase = "reset";
-  packet_t packets         [$];
-  int      failures = 0;
-  longint  cycle = 0;
-  logic    in_taken;
+  mzd_axil_bfm #(
+      .req_t(mzd_ldpc_axil_req_t),
+      .rsp_t(mzd_ldpc_axil_rsp_t)
+  ) u_axil (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (axil_req),
+      .rsp_i (axil_rsp)
+  );
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "FAIL watchdog after %0d cycles: input state %0d, output valid %0d, phase %s",
-             cycle, u_dut.u_ingress.state_q, out_req.tvalid, phase);
-    end
-  end
-  always @(posedge clk) in_taken <= in_req.tvalid && in_rsp.tready;
+  // ===========================================================================
+  // State shared by the sender, the collector and the checks
+  // ===========================================================================
+  string              case_dir;
+  string              phase = "reset";
+  packet_t            packets                                [$];
+  kind_e              kinds                                  [$];
+  int                 failures = 0;
+  longint             cycle = 0;
+  longint             last_progress = 0;
+  longint             in_beats_total = 0;
+  logic               in_taken;
+  logic               out_taken;
+
+  // the sender and the collector stop at abort, a reset follows
+  logic               abort = 1'b0;
+  int                 collected = 0;
+  int                 sent = 0;
+  logic               hold_first = 1'b0;
+  logic               bus_busy = 1'b0;
+  logic               writes_busy = 1'b0;
+  logic               enable_on = 1'b0;
+  int unsigned        offset_now = OffsetReset;
+  int unsigned        cap_now = IterCapReset;
+  logic        [31:0] irq_enable = StatusDesc | StatusLength;
+  int                 reset_edges = 0;
+  string              reset_kind;
 
   function automatic void fail(string message);
     $display("FAIL %s", message);
     failures++;
+  endfunction
+
+  function automatic logic is_reset(int index);
+    return packets[index].action.substr(0, 4) == "reset";
   endfunction
 
   function automatic void read_packets();
@@ -84,7 +124,7 @@ module tb_ldpc_top;
     if (handle == 0) $fatal(1, "FAIL cannot open %s/packets.txt", case_dir);
     while ($fscanf(
         handle,
-        "%s %d %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %s",
         p.name,
         p.offset,
         p.cap,
@@ -92,62 +132,120 @@ module tb_ldpc_top;
         p.out_beats,
         p.counted,
         p.failed,
-        p.iterations
-    ) == 8) begin
+        p.iterations,
+        p.action
+    ) == 9) begin
       packets.push_back(p);
+      kinds.push_back(KindNone);
     end
     $fclose(handle);
     if (packets.size() == 0) $fatal(1, "FAIL no packets in %s", case_dir);
   endfunction
 
   // ===========================================================================
-  // AXI4-Lite, one access at a time: driven at the falling edge, handshakes
-  // sampled at the rising edge
+  // Monitors
   // ===========================================================================
-  task automatic reg_write(logic [AxilAddrW-1:0] addr, logic [31:0] data,
-                           logic [1:0] resp_expected);
-    @(negedge clk);
-    axil_req.aw_valid = 1'b1;
-    axil_req.aw_addr  = addr;
-    axil_req.w_valid  = 1'b1;
-    axil_req.w_data   = data;
-    axil_req.w_strb   = 4'hF;
-    do @(posedge clk); while (!(axil_rsp.aw_ready && axil_rsp.w_ready));
-    @(negedge clk);
-    axil_req.aw_valid = 1'b0;
-    axil_req.w_valid  = 1'b0;
-    axil_req.b_ready  = 1'b1;
-    do @(posedge clk); while (!axil_rsp.b_valid);
-    if (axil_rsp.b_resp != resp_expected) begin
-      fail($sformatf(
-           "write 0x%03h: response %0d, expected %0d", addr, axil_rsp.b_resp, resp_expected));
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    in_taken <= in_req.tvalid && in_rsp.tready;
+    out_taken <= out_req.tvalid && out_rsp.tready;
+    if ((in_req.tvalid && in_rsp.tready) || (out_req.tvalid && out_rsp.tready)) begin
+      last_progress <= cycle;
     end
-    @(negedge clk);
-    axil_req.b_ready = 1'b0;
+    if (in_req.tvalid && in_rsp.tready) in_beats_total <= in_beats_total + 1;
+    if (cycle - last_progress > longint'(ProgressCycles) || cycle > TotalCycles) begin
+      $fatal(1, "FAIL watchdog at cycle %0d: input valid %0d ready %0d, output valid %0d, phase %s",
+             cycle, in_req.tvalid, in_rsp.tready, out_req.tvalid, phase);
+    end
+  end
+
+  // Ports stay quiet in reset and in the synchronizer's cycles after it
+  always @(posedge clk) begin
+    if (!rst_n || reset_edges > 0) begin
+      if (in_rsp.tready) fail($sformatf("input TREADY in reset, cycle %0d", cycle));
+      if (out_req.tvalid) fail($sformatf("output TVALID in reset, cycle %0d", cycle));
+      if (axil_rsp.aw_ready || axil_rsp.w_ready || axil_rsp.b_valid || axil_rsp.ar_ready
+          || axil_rsp.r_valid) begin
+        fail($sformatf("AXI4-Lite ready or valid in reset, cycle %0d", cycle));
+      end
+    end
+    reset_edges <= !rst_n ? SyncStages : (reset_edges > 0 ? reset_edges - 1 : 0);
+  end
+
+  // A stalled output beat stays valid and unchanged
+  mzd_ldpc_axis_out_req_t held;
+  logic                   held_valid = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && held_valid && out_req != held) begin
+      fail($sformatf(
+           "output beat changed or dropped under back-pressure, cycle %0d: held dest %0d %h, now valid %0d dest %0d %h",
+           cycle,
+           held.tdest,
+           held.tdata[63:0],
+           out_req.tvalid,
+           out_req.tdest,
+           out_req.tdata[63:0]
+           ));
+    end
+    held_valid <= rst_n && out_req.tvalid && !out_rsp.tready;
+    held <= out_req;
+  end
+
+  // ===========================================================================
+  // Register access through the bus model, one process at a time
+  // ===========================================================================
+  // The bus model returns just after a rising edge. Every access here returns
+  // at the next falling edge, so that a caller driving a stream port
+  // afterwards never races the design's flops.
+  task automatic bus_lock();
+    while (bus_busy) @(negedge clk);
+    bus_busy = 1'b1;
   endtask
 
-  task automatic reg_read(logic [AxilAddrW-1:0] addr, output logic [31:0] data);
+  task automatic reg_write(logic [AxilAddrW-1:0] addr, logic [31:0] data, logic [1:0] resp_expected,
+                           logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    bus_lock();
+    if (addr == AxilAddrW'(RegCtrl) && data[0] && strb[0]) enable_on = 1'b1;
+    u_axil.write_strb(addr, data, strb, resp);
+    if (addr == AxilAddrW'(RegCtrl) && !data[0] && strb[0]) enable_on = 1'b0;
     @(negedge clk);
-    axil_req.ar_valid = 1'b1;
-    axil_req.ar_addr  = addr;
-    do @(posedge clk); while (!axil_rsp.ar_ready);
-    @(negedge clk);
-    axil_req.ar_valid = 1'b0;
-    axil_req.r_ready  = 1'b1;
-    do @(posedge clk); while (!axil_rsp.r_valid);
-    data = axil_rsp.r_data;
-    @(negedge clk);
-    axil_req.r_ready = 1'b0;
+    bus_busy = 1'b0;
+    if (resp != resp_expected) begin
+      fail($sformatf("write 0x%03h: response %0d, expected %0d", addr, resp, resp_expected));
+    end
   endtask
 
-  task automatic reg_expect(logic [AxilAddrW-1:0] addr, logic [31:0] value, string what);
+  task automatic reg_read(logic [AxilAddrW-1:0] addr, output logic [31:0] data,
+                          input logic [1:0] resp_expected = AxiRespOkay);
+    logic [1:0] resp;
+    bus_lock();
+    u_axil.read(addr, data, resp);
+    @(negedge clk);
+    bus_busy = 1'b0;
+    if (resp != resp_expected) begin
+      fail($sformatf("read 0x%03h: response %0d, expected %0d", addr, resp, resp_expected));
+    end
+  endtask
+
+  task automatic reg_expect(logic [AxilAddrW-1:0] addr, logic [31:0] value, string what,
+                            logic [31:0] mask = '1, logic [1:0] resp_expected = AxiRespOkay);
     logic [31:0] data;
-    reg_read(addr, data);
-    if (data != value) fail($sformatf("%s: read 0x%08h, expected 0x%08h", what, data, value));
+    reg_read(addr, data, resp_expected);
+    if ((data & mask) != (value & mask)) begin
+      fail($sformatf("%s: read 0x%08h, expected 0x%08h", what, data & mask, value & mask));
+    end
   endtask
 
-  // the header's descriptor words against the field positions of the block
-  function automatic void check_header_descriptor();
+  task automatic irq_expect(logic value, string what);
+    repeat (2) @(negedge clk);
+    if (irq !== value) fail($sformatf("%s: irq %b, expected %b", what, irq, value));
+  endtask
+
+  // ===========================================================================
+  // Header against the package
+  // ===========================================================================
+  function automatic void check_header();
     logic [BeatW-1:0] beat;
     beat = {96'b0, DescWord4, DescWord3, DescWord2, DescWord1, DescWord0};
     if (beat[DescTagLsb+:TagW] != 16'hFFFF || !beat[DescBgBit] || !beat[DescHarqInBit]
@@ -158,75 +256,349 @@ module tb_ldpc_top;
         || beat[DescRvLsb+:2] != 2'd3 || beat[DescELsb+:EW] != 17'h1FFFF) begin
       fail($sformatf("header descriptor words place a field wrongly: %h", beat));
     end
+    beat = {192'b0, StatusProbe1, StatusProbe0};
+    if (ProbeTag != 32'(beat[StatTagLsb+:TagW]) || ProbeIterations != 32'(beat[StatIterLsb+:IterW])
+        || ProbeParity != 32'(beat[StatParityBit]) || ProbeCrcOk != 32'(beat[StatCrcOkBit])
+        || ProbeDesc != 32'(beat[StatDescErrBit]) || ProbeLength != 32'(beat[StatLengthErrBit])
+        || ProbeK != 32'(beat[StatKLsb+:KW])) begin
+      fail("header status accessors read a field wrongly");
+    end
+    if (IdMark != 32'h4C44 || IdMajor != LdpcVersionMajor || IdMinor != LdpcVersionMinor) begin
+      fail("header ID accessors or version wrong");
+    end
+    if (CrcTypes != {16'h0, 4'(Crc16), 4'(Crc24b), 4'(Crc24a), 4'(CrcNone)}
+        || Dests != {20'h0, 4'(DestHarq), 4'(DestSoft), 4'(DestStatus)}) begin
+      fail("header CRC or TDEST codes wrong");
+    end
+    if (OffsetReset != 32'(mzd_ldpc_pkg::OffsetReset) || IterCapReset != IterLimit
+        || OffsetMask != 32'((1 << OffsetW) - 1) || IterCapMask != 32'((1 << IterW) - 1)
+        || BuildZmaxMask != 32'((1 << ZW) - 1)) begin
+      fail("header register fields wrong");
+    end
   endfunction
 
   // ===========================================================================
-  // Input packets with random gaps; registers change between packets
+  // Every row of the register table
   // ===========================================================================
-  task automatic send_packets();
-    int unsigned offset = mzd_ldpc_pkg::OffsetReset;
-    int unsigned cap = IterLimit;
-    foreach (packets[index]) begin
-      logic        [BeatW-1:0] beats    [MaxBeats];
-      logic                    lasts    [MaxBeats];
-      int                      handle;
-      int unsigned             last;
-      int unsigned             beat = 0;
-      if (packets[index].offset != offset) begin
-        offset = packets[index].offset;
-        reg_write(AxilAddrW'(RegOffset), offset, AxiRespOkay);
+  task automatic register_rows();
+    logic [31:0] counters[4] = '{RegBlocks, RegFailed, RegIterations, RegDiscarded};
+    logic [31:0] caps[4] = '{1, 11, 17, 31};
+    logic [AxilAddrW-1:0] unmapped[4] = '{12'h01C, 12'h030, 12'h100, 12'hFFC};
+    phase = "registers";
+
+    // read-only rows refuse writes
+    reg_expect(AxilAddrW'(RegId), IdValue, "ID");
+    reg_write(AxilAddrW'(RegId), 32'h0, AxiRespSlverr);
+    reg_expect(AxilAddrW'(RegId), IdValue, "ID after a refused write");
+    reg_expect(AxilAddrW'(RegBuild), ZMax, "BUILD");
+    reg_write(AxilAddrW'(RegBuild), 32'h1, AxiRespSlverr);
+    reg_expect(AxilAddrW'(RegBuild), ZMax, "BUILD after a refused write");
+    foreach (counters[index]) begin
+      reg_expect(AxilAddrW'(counters[index]), 0, $sformatf("counter 0x%03h", counters[index]));
+      reg_write(AxilAddrW'(counters[index]), 32'h5, AxiRespSlverr);
+      reg_expect(AxilAddrW'(counters[index]), 0, $sformatf(
+                 "counter 0x%03h after a refused write", counters[index]));
+    end
+
+    // read-write rows
+    reg_expect(AxilAddrW'(RegCtrl), 0, "CTRL after reset", CtrlEnable);
+    reg_write(AxilAddrW'(RegCtrl), CtrlEnable, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegCtrl), CtrlEnable, "CTRL set", CtrlEnable);
+    reg_write(AxilAddrW'(RegCtrl), 0, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegCtrl), 0, "CTRL cleared", CtrlEnable);
+    reg_expect(AxilAddrW'(RegOffset), OffsetReset, "OFFSET after reset", OffsetMask);
+    for (int value = 0; value < 8; value++) begin
+      reg_write(AxilAddrW'(RegOffset), value, AxiRespOkay);
+      reg_expect(AxilAddrW'(RegOffset), value, $sformatf("OFFSET %0d", value), OffsetMask);
+    end
+    reg_write(AxilAddrW'(RegOffset), 32'hFFFF_FFF5, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegOffset), 5, "OFFSET with the upper bits set", OffsetMask);
+    reg_write(AxilAddrW'(RegOffset), OffsetReset, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegIterCap), IterCapReset, "ITER_CAP after reset", IterCapMask);
+    foreach (caps[index]) begin
+      reg_write(AxilAddrW'(RegIterCap), caps[index], AxiRespOkay);
+      reg_expect(AxilAddrW'(RegIterCap), caps[index], "ITER_CAP", IterCapMask);
+    end
+    reg_write(AxilAddrW'(RegIterCap), 0, AxiRespSlverr);
+    reg_expect(AxilAddrW'(RegIterCap), 31, "ITER_CAP after a refused 0", IterCapMask);
+    reg_expect(AxilAddrW'(RegStatus), 0, "STATUS after reset", StatusAll);
+    reg_write(AxilAddrW'(RegStatus), StatusAll, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegStatus), 0, "STATUS after a clear of nothing", StatusAll);
+    reg_expect(AxilAddrW'(RegIrqEnable), 0, "IRQ_ENABLE after reset", StatusAll);
+    reg_write(AxilAddrW'(RegIrqEnable), StatusAll, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegIrqEnable), StatusAll, "IRQ_ENABLE set", StatusAll);
+    irq_expect(1'b0, "every enable with STATUS clear");
+    reg_write(AxilAddrW'(RegIrqEnable), 0, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegIrqEnable), 0, "IRQ_ENABLE cleared", StatusAll);
+
+    // address bits 1:0 are ignored
+    reg_expect(AxilAddrW'(RegId + 3), IdValue, "ID at byte address 3");
+    reg_write(AxilAddrW'(RegOffset + 2), 6, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegOffset), 6, "OFFSET written at byte address 2", OffsetMask);
+    reg_write(AxilAddrW'(RegOffset), OffsetReset, AxiRespOkay);
+
+    // unmapped addresses
+    foreach (unmapped[index]) begin
+      reg_expect(unmapped[index], 0, $sformatf("unmapped 0x%03h", unmapped[index]), '1,
+                 AxiRespSlverr);
+      reg_write(unmapped[index], 32'hFFFF_FFFF, AxiRespSlverr);
+    end
+    reg_expect(AxilAddrW'(RegOffset), OffsetReset, "OFFSET after unmapped writes", OffsetMask);
+    reg_expect(AxilAddrW'(RegIterCap), 31, "ITER_CAP after unmapped writes", IterCapMask);
+    reg_expect(AxilAddrW'(RegCtrl), 0, "CTRL after unmapped writes", CtrlEnable);
+  endtask
+
+  // ===========================================================================
+  // Counters and sticky status at a quiet point, then a clear of STATUS
+  // ===========================================================================
+  task automatic quiet_check(int first, int upto, string where);
+    int unsigned blocks = 0;
+    int unsigned failed = 0;
+    int unsigned iterations = 0;
+    int unsigned discarded = 0;
+    logic [31:0] status = 0;
+    logic [31:0] seen;
+    for (int index = first; index < upto; index++) begin
+      if (packets[index].counted == 1) begin
+        blocks++;
+        failed += packets[index].failed;
+        iterations += packets[index].iterations;
+      end else if (packets[index].counted == 2) begin
+        discarded++;
       end
-      if (packets[index].cap != cap) begin
-        cap = packets[index].cap;
-        reg_write(AxilAddrW'(RegIterCap), cap, AxiRespOkay);
+      if (kinds[index] != KindNone) status |= StatusBlock;
+      if (kinds[index] == KindDesc) status |= StatusDesc;
+      if (kinds[index] == KindLength) status |= StatusLength;
+    end
+    reg_expect(AxilAddrW'(RegBlocks), blocks, {"BLOCKS ", where});
+    reg_expect(AxilAddrW'(RegFailed), failed, {"FAILED ", where});
+    reg_expect(AxilAddrW'(RegIterations), iterations, {"ITERATIONS ", where});
+    reg_expect(AxilAddrW'(RegDiscarded), discarded, {"DISCARDED ", where});
+    reg_read(AxilAddrW'(RegStatus), seen);
+    if ((seen & StatusAll) != status) begin
+      fail($sformatf("STATUS %s: read 0x%0h, expected 0x%0h", where, seen & StatusAll, status));
+    end
+    irq_expect(|(status & irq_enable), {"interrupt ", where});
+    reg_write(AxilAddrW'(RegStatus), StatusAll, AxiRespOkay);
+    reg_expect(AxilAddrW'(RegStatus), 0, {"STATUS cleared ", where}, StatusAll);
+    irq_expect(1'b0, {"interrupt after the clear ", where});
+    $display("%s: blocks %0d, failed %0d, iterations %0d, discarded %0d, status 0x%0h", where,
+             blocks, failed, iterations, discarded, status);
+  endtask
+
+  // ===========================================================================
+  // An error's status beat has left: sticky bit, counter and interrupt
+  // ===========================================================================
+  task automatic error_check(int first, int index);
+    logic [31:0] bit_of;
+    logic [31:0] status;
+    logic [31:0] discarded;
+    int unsigned returned = 0;
+    int unsigned issued = 0;
+    bit_of = (kinds[index] == KindDesc) ? StatusDesc : StatusLength;
+    out_rsp.tready = 1'b0;
+    repeat (4) @(negedge clk);
+    reg_read(AxilAddrW'(RegStatus), status);
+    if ((status & (bit_of | StatusBlock)) != (bit_of | StatusBlock)) begin
+      fail($sformatf("%s: STATUS 0x%0h after its status beat", packets[index].name, status));
+    end
+    for (int other = first; other <= index; other++) returned += (packets[other].counted == 2);
+    for (int other = first; other <= sent && other < packets.size(); other++) begin
+      issued += (packets[other].counted == 2);
+    end
+    reg_read(AxilAddrW'(RegDiscarded), discarded);
+    if (discarded < returned || discarded > issued) begin
+      fail(
+          $sformatf(
+          "%s: DISCARDED %0d, expected %0d to %0d", packets[index].name, discarded, returned, issued
+          ));
+    end
+    reg_write(AxilAddrW'(RegIrqEnable), 0, AxiRespOkay);
+    irq_expect(1'b0, {packets[index].name, " with the interrupt disabled"});
+    reg_write(AxilAddrW'(RegIrqEnable), bit_of, AxiRespOkay);
+    irq_expect(1'b1, {packets[index].name, " with its interrupt enabled"});
+    reg_write(AxilAddrW'(RegIrqEnable), irq_enable, AxiRespOkay);
+  endtask
+
+  // ===========================================================================
+  // Input packets with random gaps
+  // ===========================================================================
+  logic [BeatW-1:0] beats                [MaxBeats];
+  logic             lasts                [MaxBeats];
+  logic             disabled_next = 1'b0;
+
+  task automatic load_beats(int index);
+    int          handle;
+    int unsigned last;
+    handle = $fopen($sformatf("%s/packet%0d_in.txt", case_dir, index), "r");
+    if (handle == 0) $fatal(1, "FAIL cannot open the input of packet %0d", index);
+    for (int line = 0; line < packets[index].in_beats; line++) begin
+      void'($fscanf(handle, "%d %h", last, beats[line]));
+      lasts[line] = last[0];
+    end
+    $fclose(handle);
+  endtask
+
+  // Registers of the next packet are written once this descriptor is taken,
+  // while its payload streams in. The arguments pass through module variables
+  // because the task also runs as a forked process.
+  int   next_index;
+  logic next_disable;
+
+  task automatic registers_for_next();
+    int   index = next_index;
+    logic disable_after = next_disable;
+    writes_busy = 1'b1;
+    if (index < packets.size() && packets[index].offset != offset_now) begin
+      offset_now = packets[index].offset;
+      reg_write(AxilAddrW'(RegOffset), offset_now, AxiRespOkay);
+    end
+    if (index < packets.size() && packets[index].cap != cap_now) begin
+      cap_now = packets[index].cap;
+      reg_write(AxilAddrW'(RegIterCap), cap_now, AxiRespOkay);
+    end
+    if (disable_after) reg_write(AxilAddrW'(RegCtrl), 0, AxiRespOkay);
+    writes_busy = 1'b0;
+  endtask
+
+  task automatic send_range(int first, int last);
+    for (int index = first; index <= last; index++) begin
+      packet_t     p = packets[index];
+      int unsigned beat = 0;
+      sent  = index;
+      phase = $sformatf("input %0d %s", index, p.name);
+
+      // a reset packet starts from an empty decoder
+      if (is_reset(index)) begin
+        while (collected != index) @(negedge clk);
+        quiet_check(first, index, {"before ", p.name});
       end
-      phase  = $sformatf("input %0d", index);
-      handle = $fopen($sformatf("%s/packet%0d_in.txt", case_dir, index), "r");
-      for (int line = 0; line < packets[index].in_beats; line++) begin
-        void'($fscanf(handle, "%d %h", last, beats[line]));
-        lasts[line] = last[0];
+      while (writes_busy) @(negedge clk);
+      next_index   = index;
+      next_disable = 1'b0;
+      registers_for_next();
+      load_beats(index);
+      if (disabled_next) begin
+        in_req.tvalid = 1'b1;
+        in_req.tdata  = beats[0];
+        in_req.tlast  = lasts[0];
+        repeat (DisabledHold) begin
+          @(negedge clk);
+          if (in_taken) fail($sformatf("%s: descriptor taken while disabled", p.name));
+        end
+        in_req.tvalid = 1'b0;
+        reg_write(AxilAddrW'(RegCtrl), CtrlEnable, AxiRespOkay);
+        disabled_next = 1'b0;
       end
-      $fclose(handle);
-      while (beat < packets[index].in_beats) begin
-        in_req.tvalid = ($urandom_range(3) != 0);
+
+      while (beat < p.in_beats) begin
+        if (abort) begin
+          in_req.tvalid = 1'b0;
+          return;
+        end
+        if (p.action == "reset_fill" && beat == p.in_beats / 2) begin
+          in_req.tvalid = 1'b0;
+          $display("%s: reset after %0d of %0d input beats", p.name, beat, p.in_beats);
+          abort = 1'b1;
+          return;
+        end
+        in_req.tvalid = hold_first || ($urandom_range(3) != 0);
         in_req.tdata  = beats[beat];
         in_req.tlast  = lasts[beat];
         @(negedge clk);
-        if (in_taken) beat++;
+        if (in_taken) begin
+          if (beat == 0 && !enable_on)
+            fail($sformatf("%s: descriptor taken while disabled", p.name));
+          hold_first = 1'b0;
+          beat++;
+          if (beat == 1 && !is_reset(index)) begin
+            next_index   = index + 1;
+            next_disable = (p.action == "disable");
+            writes_busy  = 1'b1;
+            fork
+              registers_for_next();
+            join_none
+          end
+        end
       end
       in_req.tvalid = 1'b0;
+      if (p.action == "disable") disabled_next = 1'b1;
+
+      if (p.action == "reset_decode") begin
+        repeat (DecodeHold) begin
+          @(negedge clk);
+          if (out_req.tvalid) fail($sformatf("%s: output before the reset in decode", p.name));
+        end
+        $display("%s: reset %0d cycles after the last input beat", p.name, DecodeHold);
+        abort = 1'b1;
+      end
+      if (is_reset(index)) begin
+        while (!abort) @(negedge clk);
+        return;
+      end
     end
   endtask
 
   // ===========================================================================
   // Output beats in order under random back-pressure
   // ===========================================================================
-  task automatic collect_packets();
-    longint limit;
-    limit = cycle + WatchdogCycles;
-    foreach (packets[index]) begin
+  task automatic collect_range(int first, int last);
+    for (int index = first; index <= last; index++) begin
+      packet_t             p = packets[index];
       int                  handle;
       int unsigned         dest;
-      int unsigned         last;
+      int unsigned         last_flag;
       logic        [255:0] data;
+
+      // long stall with the input kept busy
+      if (p.action == "stall") begin
+        longint taken;
+        out_rsp.tready = 1'b0;
+        taken = in_beats_total;
+        repeat (StallCycles) @(negedge clk);
+        $display("%s: output held %0d cycles, %0d input beats taken meanwhile", p.name,
+                 StallCycles, in_beats_total - taken);
+        if (in_beats_total == taken) fail($sformatf("%s: input stopped during the stall", p.name));
+      end
+
+      // nothing of a block lost in fill or decode
+      if (p.action == "reset_fill" || p.action == "reset_decode") begin
+        out_rsp.tready = 1'b1;
+        while (!abort) begin
+          @(negedge clk);
+          if (out_taken) fail($sformatf("%s: output beat before the reset", p.name));
+        end
+        out_rsp.tready = 1'b0;
+        return;
+      end
+
       handle = $fopen($sformatf("%s/packet%0d_out.txt", case_dir, index), "r");
-      for (int beat = 0; beat < packets[index].out_beats; beat++) begin
-        void'($fscanf(handle, "%d %d %h", dest, last, data));
+      for (int beat = 0; beat < p.out_beats; beat++) begin
+        void'($fscanf(handle, "%d %d %h", dest, last_flag, data));
+        if (beat == 0)
+          kinds[index] = data[StatDescErrBit] ? KindDesc :
+                                      data[StatLengthErrBit] ? KindLength : KindBlock;
+        if (p.action == "reset_drain" && beat == p.out_beats / 2) begin
+          $display("%s: reset after %0d of %0d output beats", p.name, beat, p.out_beats);
+          out_rsp.tready = 1'b0;
+          abort = 1'b1;
+          $fclose(handle);
+          return;
+        end
         forever begin
           out_rsp.tready = ($urandom_range(99) >= 25);
           @(posedge clk);
-          if (cycle > limit)
-            $fatal(1, "FAIL %s: watchdog at output beat %0d", packets[index].name, beat);
           if (out_req.tvalid && out_rsp.tready) break;
           @(negedge clk);
         end
-        if (out_req.tdest != DestW'(dest) || out_req.tlast != last[0] || out_req.tdata != data) begin
+        if (out_req.tdest != DestW'(dest) || out_req.tlast != last_flag[0]
+            || out_req.tdata != data) begin
           fail($sformatf(
                "%s: output beat %0d expected dest %0d last %0d %h, seen dest %0d last %0d %h",
-               packets[index].name,
+               p.name,
                beat,
                dest,
-               last,
+               last_flag,
                data,
                out_req.tdest,
                out_req.tlast,
@@ -236,6 +608,8 @@ module tb_ldpc_top;
         @(negedge clk);
       end
       $fclose(handle);
+      if (kinds[index] == KindDesc || kinds[index] == KindLength) error_check(first, index);
+      collected = index + 1;
     end
     out_rsp.tready = 1'b1;
     repeat (50) begin
@@ -248,75 +622,195 @@ module tb_ldpc_top;
   endtask
 
   // ===========================================================================
+  // Reset in mid-block, then the first accesses after it
+  // ===========================================================================
+  task automatic after_reset(string kind);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    if (kind == "reset_decode") begin
+      u_axil.read_now(AxilAddrW'(RegId), data, resp);
+      if (data != IdValue || resp != AxiRespOkay) begin
+        fail($sformatf("first read after reset: 0x%08h response %0d", data, resp));
+      end
+    end else begin
+      u_axil.write_now(AxilAddrW'(RegCtrl), CtrlEnable, resp);
+      if (resp != AxiRespOkay) fail($sformatf("first write after reset: response %0d", resp));
+    end
+    @(negedge clk);
+    bus_busy = 1'b0;
+
+    // reset values
+    reg_expect(AxilAddrW'(RegOffset), OffsetReset, "OFFSET after a reset", OffsetMask);
+    reg_expect(AxilAddrW'(RegIterCap), IterCapReset, "ITER_CAP after a reset", IterCapMask);
+    reg_expect(AxilAddrW'(RegStatus), 0, "STATUS after a reset", StatusAll);
+    reg_expect(AxilAddrW'(RegIrqEnable), 0, "IRQ_ENABLE after a reset", StatusAll);
+    reg_expect(AxilAddrW'(RegBlocks), 0, "BLOCKS after a reset");
+    reg_expect(AxilAddrW'(RegDiscarded), 0, "DISCARDED after a reset");
+    if (kind == "reset_decode") begin
+      reg_expect(AxilAddrW'(RegCtrl), 0, "CTRL after a reset", CtrlEnable);
+      reg_write(AxilAddrW'(RegCtrl), CtrlEnable, AxiRespOkay);
+    end
+    reg_write(AxilAddrW'(RegIrqEnable), irq_enable, AxiRespOkay);
+  endtask
+
+  // The next packet's descriptor and the output's TREADY are offered through
+  // the reset, and a register access waits from inside it. The access and the
+  // reset value checks run beside the next segment.
+  task automatic reset_mid_block(int index, int next);
+    phase = {"reset in ", packets[index].action};
+    @(negedge clk);
+    rst_n = 1'b0;
+    enable_on = 1'b0;
+    offset_now = OffsetReset;
+    cap_now = IterCapReset;
+    out_rsp.tready = 1'b1;
+    if (next < packets.size()) begin
+      load_beats(next);
+      in_req.tvalid = 1'b1;
+      in_req.tdata  = beats[0];
+      in_req.tlast  = lasts[0];
+      hold_first    = 1'b1;
+    end
+    repeat (ResetCycles) @(negedge clk);
+
+    bus_busy   = 1'b1;
+    enable_on  = (packets[index].action != "reset_decode");
+    reset_kind = packets[index].action;
+    fork
+      after_reset(reset_kind);
+    join_none
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Partial writes: a byte without its strobe keeps its value
+  // ===========================================================================
+  task automatic partial_writes();
+    logic [BeatW-1:0] beat = '0;
+    phase = "partial writes";
+    reg_write(AxilAddrW'(RegCtrl), CtrlEnable, AxiRespOkay);
+
+    // a bad descriptor sets DESC and BLOCK
+    beat[DescTagLsb+:TagW] = 16'h0BAD;
+    beat[DescZLsb+:ZW] = 9'd17;
+    beat[DescIterLsb+:IterW] = 5'd8;
+    beat[DescLayersLsb+:LayerW] = 6'd46;
+    beat[DescELsb+:EW] = 17'd100;
+    in_req.tvalid = 1'b1;
+    in_req.tdata = beat;
+    in_req.tlast = 1'b1;
+    do @(negedge clk); while (!in_taken);
+    in_req.tvalid  = 1'b0;
+    out_rsp.tready = 1'b1;
+    do @(negedge clk); while (!out_taken);
+    repeat (4) @(negedge clk);
+    reg_expect(AxilAddrW'(RegStatus), StatusDesc | StatusBlock, "STATUS before partial writes",
+               StatusAll);
+
+    // byte 0 without its strobe
+    reg_write(AxilAddrW'(RegCtrl), 0, AxiRespOkay, 4'b1110);
+    reg_expect(AxilAddrW'(RegCtrl), CtrlEnable, "CTRL after a write without byte 0", CtrlEnable);
+    reg_write(AxilAddrW'(RegOffset), 5, AxiRespOkay, 4'b1110);
+    reg_expect(AxilAddrW'(RegOffset), OffsetReset, "OFFSET after a write without byte 0",
+               OffsetMask);
+    reg_write(AxilAddrW'(RegIterCap), 9, AxiRespOkay, 4'b1110);
+    reg_expect(AxilAddrW'(RegIterCap), IterCapReset, "ITER_CAP after a write without byte 0",
+               IterCapMask);
+    reg_write(AxilAddrW'(RegIrqEnable), StatusAll, AxiRespOkay, 4'b1110);
+    reg_expect(AxilAddrW'(RegIrqEnable), 0, "IRQ_ENABLE after a write without byte 0", StatusAll);
+    reg_write(AxilAddrW'(RegStatus), StatusAll, AxiRespOkay, 4'b1110);
+    reg_expect(AxilAddrW'(RegStatus), StatusDesc | StatusBlock,
+               "STATUS after a clear without byte 0", StatusAll);
+
+    // byte 0 alone, the other bytes carry data that must be dropped
+    reg_write(AxilAddrW'(RegCtrl), 32'hFFFF_FF00, AxiRespOkay, 4'b0001);
+    reg_expect(AxilAddrW'(RegCtrl), 0, "CTRL after a write of byte 0", CtrlEnable);
+    reg_write(AxilAddrW'(RegOffset), 32'h0000_0705, AxiRespOkay, 4'b0001);
+    reg_expect(AxilAddrW'(RegOffset), 5, "OFFSET after a write of byte 0", OffsetMask);
+    reg_write(AxilAddrW'(RegIterCap), 32'h0000_1F09, AxiRespOkay, 4'b0001);
+    reg_expect(AxilAddrW'(RegIterCap), 9, "ITER_CAP after a write of byte 0", IterCapMask);
+    reg_write(AxilAddrW'(RegIrqEnable), StatusAll, AxiRespOkay, 4'b0001);
+    reg_expect(AxilAddrW'(RegIrqEnable), StatusAll, "IRQ_ENABLE after a write of byte 0",
+               StatusAll);
+    reg_write(AxilAddrW'(RegStatus), StatusDesc, AxiRespOkay, 4'b0001);
+    reg_expect(AxilAddrW'(RegStatus), StatusBlock, "STATUS after a clear of byte 0", StatusAll);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
-    logic [31:0] value;
-    int unsigned blocks = 0;
-    int unsigned failed = 0;
-    int unsigned iterations = 0;
-    int unsigned discarded = 0;
-    rst_n    = 1'b0;
-    in_req   = '0;
-    out_rsp  = '0;
-    axil_req = '0;
+    string test;
+    int    first;
+    int    last;
+    rst_n   = 1'b0;
+    in_req  = '0;
+    out_rsp = '0;
     void'($urandom(43));
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "FAIL no +CASE_DIR");
-    read_packets();
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    if (!$value$plusargs("TEST=%s", test)) test = "packets";
+    check_header();
+    repeat (ResetCycles) @(negedge clk);
+    if (test == "partial_writes") begin
+      rst_n = 1'b1;
+      partial_writes();
+      if (failures == 0) $display("PASS partial writes");
+    end else begin
+      if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "FAIL no +CASE_DIR");
+      read_packets();
 
-    // a register access in the first cycle after reset: the reset synchronizer
-    // holds the block two more cycles, so the access waits for it
-    reg_expect(AxilAddrW'(RegId), IdValue, "ID");
-    reg_expect(AxilAddrW'(RegBuild), ZMax, "BUILD");
-    reg_expect(AxilAddrW'(RegOffset), mzd_ldpc_pkg::OffsetReset, "OFFSET after reset");
-    reg_expect(AxilAddrW'(RegIterCap), IterCapReset, "ITER_CAP after reset");
-    check_header_descriptor();
-    reg_write(AxilAddrW'(RegIterCap), 0, AxiRespSlverr);
-    reg_expect(AxilAddrW'(RegIterCap), IterCapReset, "ITER_CAP after a refused write");
-    reg_write(12'h100, 1, AxiRespSlverr);
-
-    phase = "disabled";
-    // disabled: a descriptor waits
-    in_req.tvalid = 1'b1;
-    repeat (20) begin
+      // a register access from inside the reset
+      bus_busy = 1'b1;
+      fork
+        begin
+          logic [31:0] data;
+          logic [ 1:0] resp;
+          u_axil.read_now(AxilAddrW'(RegId), data, resp);
+          if (data != IdValue || resp != AxiRespOkay) begin
+            fail($sformatf("first read after reset: 0x%08h response %0d", data, resp));
+          end
+          @(negedge clk);
+          bus_busy = 1'b0;
+        end
+      join_none
       @(negedge clk);
-      if (in_rsp.tready) fail("TREADY while disabled");
-    end
-    in_req.tvalid = 1'b0;
-    reg_write(AxilAddrW'(RegIrqEnable), StatusDesc, AxiRespOkay);
-    reg_write(AxilAddrW'(RegCtrl), CtrlEnable, AxiRespOkay);
+      rst_n = 1'b1;
+      repeat (20) @(negedge clk);
+      register_rows();
 
-    phase = "packets";
-    fork
-      send_packets();
-      collect_packets();
-    join
-
-    foreach (packets[index]) begin
-      if (packets[index].counted == 1) begin
-        blocks++;
-        failed += packets[index].failed;
-        iterations += packets[index].iterations;
-      end else if (packets[index].counted == 2) begin
-        discarded++;
+      // disabled: a descriptor waits
+      phase = "disabled";
+      in_req.tvalid = 1'b1;
+      repeat (20) begin
+        @(negedge clk);
+        if (in_rsp.tready) fail("TREADY while disabled");
       end
+      in_req.tvalid = 1'b0;
+      reg_write(AxilAddrW'(RegIrqEnable), irq_enable, AxiRespOkay);
+      reg_write(AxilAddrW'(RegCtrl), CtrlEnable, AxiRespOkay);
+
+      // segments end at a reset packet or at the last packet
+      first = 0;
+      while (first < packets.size()) begin
+        last = first;
+        while (last < packets.size() - 1 && !is_reset(last)) last++;
+        abort = 1'b0;
+        phase = "packets";
+        fork
+          send_range(first, last);
+          collect_range(first, last);
+        join
+        if (is_reset(last)) begin
+          reset_mid_block(last, last + 1);
+        end else begin
+          quiet_check(first, last + 1, "at the end");
+        end
+        first = last + 1;
+      end
+
+      $display("packets %0d", packets.size());
+      if (failures == 0) $display("PASS %0d packets", packets.size());
     end
-    phase = "counters";
-    reg_expect(AxilAddrW'(RegBlocks), blocks, "BLOCKS");
-    reg_expect(AxilAddrW'(RegFailed), failed, "FAILED");
-    reg_expect(AxilAddrW'(RegIterations), iterations, "ITERATIONS");
-    reg_expect(AxilAddrW'(RegDiscarded), discarded, "DISCARDED");
-    reg_expect(AxilAddrW'(RegStatus), StatusAll, "STATUS");
-    if (!irq) fail("no interrupt on a descriptor error");
-    reg_write(AxilAddrW'(RegStatus), StatusDesc, AxiRespOkay);
-    reg_expect(AxilAddrW'(RegStatus), StatusAll & ~StatusDesc, "STATUS after clearing DESC");
-    @(negedge clk);
-    if (irq) fail("interrupt after its status bit was cleared");
-    $display("packets %0d, blocks %0d, failed %0d, discarded %0d", packets.size(), blocks, failed,
-             discarded);
-    if (failures == 0) $display("PASS %0d packets", packets.size());
     $finish;
   end
 

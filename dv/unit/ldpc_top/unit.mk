@@ -8,15 +8,16 @@ include dv/coverage/coverage.mk
 JOBS   ?= $(shell nproc)
 
 TOP_RTL  := $(shell grep -v '^\#' rtl/mzd_ldpc.f)
-TOP_TB   := dv/unit/ldpc_top/tb_ldpc_top.sv
+# the bus model is shared with the detector and takes its widths from mzd_pkg
+TOP_TB   := rtl/pkg/mzd_pkg.sv dv/tb/mzd_axil_bfm.sv dv/unit/ldpc_top/tb_ldpc_top.sv
 CASE_GEN := dv/unit/ldpc_top/gen_top_cases.py dv/unit/ldpc_decode/gen_decode_cases.py \
             dv/model/ldpc_model.py
 
 # Coverage comes from the ZMAX 32 build, as for the core
-VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
-          -CFLAGS -O0
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-IMPURE -x-assign unique \
+          -x-initial unique -CFLAGS -O0
 
-.PHONY: all run run-32 run-384
+.PHONY: all run run-32 run-384 run-wstrb
 all: run
 run: run-32 run-384
 
@@ -26,6 +27,11 @@ run-32: $(BUILD)/z32/Vtb_ldpc_top $(BUILD)/cases32/packets.txt
 
 run-384: $(BUILD)/z384/Vtb_ldpc_top $(BUILD)/cases384/packets.txt
 	$(BUILD)/z384/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +CASE_DIR=$(BUILD)/cases384
+
+# partial writes, listed as a known failure until the registers honor WSTRB
+run-wstrb: $(BUILD)/z32/Vtb_ldpc_top
+	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +TEST=partial_writes \
+	    $(call coverage_file,ldpc_top_wstrb)
 
 $(BUILD)/cases%/packets.txt: $(CASE_GEN)
 	$(PYTHON) dv/unit/ldpc_top/gen_top_cases.py --zmax $* --out $(BUILD)/cases$*
