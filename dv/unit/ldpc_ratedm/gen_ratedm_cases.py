@@ -18,21 +18,6 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 import ldpc_model as model  # noqa: E402
 
-BEAT_LLRS = 32
-
-
-def beats_of(values):
-    """LLR i in byte i mod 32 of beat i / 32, padding zero."""
-    count = -(-len(values) // BEAT_LLRS)
-    padded = list(values) + [0] * (count * BEAT_LLRS - len(values))
-    lines = []
-    for beat in range(count):
-        word = 0
-        for llr in reversed(padded[beat * BEAT_LLRS:(beat + 1) * BEAT_LLRS]):
-            word = (word << 8) | (int(llr) & 0xFF)
-        lines.append(f"{word:064x}")
-    return lines
-
 
 def words_hex(words, zmax, bits):
     lines = []
@@ -112,7 +97,8 @@ def main():
             llrs[::7] = -128
         stored = rng.integers(low, high, ncb - fillers) if harq_in else None
         ch = model.combine(graph, z, fillers, ncb, rv, llrs, stored)
-        beats = (beats_of(stored) if harq_in else []) + beats_of(llrs)
+        beats = [f"{beat:064x}" for beat in
+                 (model.llr_beats(stored) if harq_in else []) + model.llr_beats(llrs)]
         stem = os.path.join(args.out, f"block{index}")
         with open(stem + "_beats.hex", "w") as handle:
             handle.write("\n".join(beats) + "\n")
