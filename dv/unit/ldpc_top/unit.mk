@@ -28,22 +28,31 @@ run-32: $(BUILD)/z32/Vtb_ldpc_top $(BUILD)/cases32/packets.txt
 run-384: $(BUILD)/z384/Vtb_ldpc_top $(BUILD)/cases384/packets.txt
 	$(BUILD)/z384/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +CASE_DIR=$(BUILD)/cases384
 
-# partial writes, listed as a known failure until the registers honor WSTRB
-run-wstrb: $(BUILD)/z32/Vtb_ldpc_top
-	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +TEST=partial_writes \
+# Partial writes are a known failure until the registers honor WSTRB. The
+# case builds in a folder of its own, because the test runner may start it
+# beside run-32.
+run-wstrb: $(BUILD)/wstrb/Vtb_ldpc_top
+	$(BUILD)/wstrb/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +TEST=partial_writes \
 	    $(call coverage_file,ldpc_top_wstrb)
 
 $(BUILD)/cases%/packets.txt: $(CASE_GEN)
 	$(PYTHON) dv/unit/ldpc_top/gen_top_cases.py --zmax $* --out $(BUILD)/cases$*
 
-# the register header compiled into the testbench's constants
-$(BUILD)/ldpc_regs.svh: sw/include/mzd_ldpc_regs.h dv/unit/ldpc_top/ldpc_regs_sv.c
-	mkdir -p $(BUILD)
-	$(CC) -O1 -Wall -I sw/include dv/unit/ldpc_top/ldpc_regs_sv.c -o $(BUILD)/ldpc_regs_sv
-	$(BUILD)/ldpc_regs_sv > $@
-
-$(BUILD)/z%/Vtb_ldpc_top: $(TOP_RTL) $(TOP_TB) $(BUILD)/ldpc_regs.svh
+# the register header compiled into the testbench's constants, once per build folder
+.PRECIOUS: $(BUILD)/%/ldpc_regs.svh
+$(BUILD)/%/ldpc_regs.svh: sw/include/mzd_ldpc_regs.h dv/unit/ldpc_top/ldpc_regs_sv.c
 	mkdir -p $(@D)
-	verilator $(VFLAGS) +define+LDPC_ZMAX=$* $(if $(filter 32,$*),$(COVERAGE_FLAGS)) +incdir+$(BUILD) \
-	    --top-module tb_ldpc_top -Mdir $(@D) -f rtl/mzd_ldpc.f $(TOP_TB) > $(@D)/build.log 2>&1 \
-	    || (cat $(@D)/build.log; exit 1)
+	$(CC) -O1 -Wall -I sw/include dv/unit/ldpc_top/ldpc_regs_sv.c -o $(@D)/ldpc_regs_sv
+	$(@D)/ldpc_regs_sv > $@
+
+build_top = verilator $(VFLAGS) +define+LDPC_ZMAX=$(1) $(if $(filter 32,$(1)),$(COVERAGE_FLAGS)) \
+            +incdir+$(@D) --top-module tb_ldpc_top -Mdir $(@D) -f rtl/mzd_ldpc.f $(TOP_TB) \
+            > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(BUILD)/z%/Vtb_ldpc_top: $(TOP_RTL) $(TOP_TB) $(BUILD)/z%/ldpc_regs.svh
+	mkdir -p $(@D)
+	$(call build_top,$*)
+
+$(BUILD)/wstrb/Vtb_ldpc_top: $(TOP_RTL) $(TOP_TB) $(BUILD)/wstrb/ldpc_regs.svh
+	mkdir -p $(@D)
+	$(call build_top,32)
