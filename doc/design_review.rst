@@ -435,7 +435,9 @@ its findings, L1 to L8, with the tests of the decoder's unit testbenches.
        its status packet only.
      - ``make test-unit-ldpc_top``: ``no_tlast`` is followed by ``lost``,
        which returns nothing, and ``short`` and ``desc_only`` between good
-       blocks; every status beat, tag and counter is checked.
+       blocks; every status beat, tag and counter is checked, and as each
+       error's status leaves, its STATUS bit, DISCARDED and the interrupt
+       with its enable cleared and set.
      - Fixed and tested.
    * - L8
      - The macro list left out the Q FIFO and the macro counts.

@@ -581,7 +581,7 @@ The decoder provides the following. Each item names the tests that exercise it.
 - k0 of every rv without a divider, the buffer walk with wrap at Ncb and filler skip, repetition, HARQ_IN, combining in the order of k with saturation, and APP initialization with punctured columns at 0 and fillers at +511 (`unit:ldpc_ratedm`).
 - Status with iterations, PARITY and CRC_OK (CRC24A, CRC24B, CRC16), hard bits, soft LLRs sat8(APP - CH) in the order of e_k, and the HARQ buffer, on a 256-bit stream with TDEST (`unit:ldpc_egress`).
 - Two banks passed from rate recovery to the core to the output in input order (`unit:ldpc_decode`).
-- Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
+- Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, reset in mid-block, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
 - The edge table is generated from the standard's tables by `rtl/ldpc/mzd_ldpc_bg_rom_gen.py`, whose cycle model orders the columns of each layer.
 
 The model (`dv/model/ldpc_model.py`) is bit-true and takes its base graphs
@@ -602,7 +602,8 @@ they measured.
 | Decode path | 34 coded blocks per build, mixed options under input gaps and back-pressure, HARQ combining over two to four transmissions of different rv | every output beat equal | equal | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
-| Top level | 24 packets per build with every error, register changes, counters and interrupt | every output beat and register equal | equal | `make test-unit-ldpc_top` |
+| Top level | 24 packets per build: every error between good blocks, with its STATUS bit, DISCARDED and interrupt checked as its status leaves, offset and iteration cap changed while the previous payload streams in, and every row of the register table. 61 more in the ZMAX 32 build: CTRL.ENABLE cleared under traffic, a 6,000-cycle output stall with the input busy, both graphs at all 23 lifting sizes up to 32, and a reset while a bank fills, decodes and drains, each followed by traffic | every output beat, counter and register equal, no port ready or valid in reset or in the two synchronizer cycles, the first access after each reset served | equal | `make test-unit-ldpc_top` |
+| Partial writes | every writable register written with the strobe of byte 0 low, then with byte 0 alone | a byte without its strobe keeps its value | fails, see Known Issues | `make -f dv/unit/ldpc_top/unit.mk run-wstrb` |
 
 The input rate is measured on `mzd_ldpc_decode`, below the input port, from
 the descriptor of the third block of a group to that of the fifth. With
@@ -635,10 +636,10 @@ yet built or a weakness that a test or a reading found.
 
 - The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
-- No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy.
-- The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
+- The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
 - The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The accuracy of the bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
-- The LDPC registers ignore the write strobes and address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
+- The LDPC registers ignore the write strobes, so a write whose strobe for byte 0 is low still changes CTRL, OFFSET, ITER_CAP and IRQ_ENABLE and clears STATUS bits. `unit:ldpc_top/run-wstrb` writes every writable register with and without that strobe, fails, and is listed in `dv/known_failures.txt`.
+- The LDPC registers ignore address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
 - The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
