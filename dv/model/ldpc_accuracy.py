@@ -201,7 +201,7 @@ def run_point(task):
     code = code_facts(name)
     count = code["blocks"][snr_index]
     start = time.time()
-    failed = {"float": [], "fixed": []}
+    failed = {"float": [], "fixed": [], "rounded": []}
     iterations = {"float": 0, "fixed": 0}
     checked = 0
     mismatches = []
@@ -213,6 +213,13 @@ def run_point(task):
             failed[kind] += list(base + np.nonzero(block_errors(code, app, info))[0])
             iterations[kind] += int(run.sum())
 
+        # floating point on the quantized LLRs shows the loss of quantization alone
+        if scaling != SCALING:
+            app = ldpc_float.decode(code["graph"], code["z"], code["layers"],
+                                    app_start(code, quantized / FRACTION), ITERATIONS,
+                                    offset / FRACTION, EARLY_TERM)[0]
+            failed["rounded"] += list(base + np.nonzero(block_errors(code, app, info))[0])
+
         # every sample-th block against the per-block models
         picks = np.arange(chunk % sample, len(info), sample)
         checked += len(picks)
@@ -223,6 +230,7 @@ def run_point(task):
     return dict(name=name, snr_index=snr_index, snr=code["snrs"][snr_index], blocks=count,
                 scaling=scaling, float_failed=failed["float"], fixed_failed=failed["fixed"],
                 float_errors=len(failed["float"]), fixed_errors=len(failed["fixed"]),
+                rounded_errors=len(failed["rounded"]),
                 float_iterations=iterations["float"] / count,
                 fixed_iterations=iterations["fixed"] / count, checked=checked,
                 mismatches=mismatches, float_mismatches=float_mismatches,
@@ -280,7 +288,9 @@ def report(results, checked=True):
     """Prints the FIGURE lines and returns the problems."""
     problems = []
     for result in results:
-        print(figure_line(result) + ("" if checked else ", not checked"))
+        extra = "" if checked else (f", float on the quantized LLRs {result['rounded_errors']}"
+                                    ", not checked")
+        print(figure_line(result) + extra)
         problems += verdict(result, checked)
     return problems
 
