@@ -19,7 +19,7 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
 EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness corner:1_4_4_1 corner:8_16_32_4 \
                corner:8_16_32_4/throughput_k32
 
-.PHONY: all lint test coverage elab formal synth pnr gatesim mutants clean
+.PHONY: all lint test coverage elab formal synth pnr gatesim mutants clean ldpc-accuracy-gain1
 
 all: lint test elab
 
@@ -59,6 +59,11 @@ test:
 
 test-unit-%:
 	$(MAKE) -f dv/unit/$*/unit.mk BUILD=$(BUILD)/unit/$*
+
+# the LDPC accuracy points at the natural channel scaling, printed and not
+# checked, outside make test
+ldpc-accuracy-gain1:
+	$(MAKE) -f dv/unit/ldpc_accuracy/unit.mk BUILD=$(BUILD)/unit/ldpc_accuracy gain1
 
 test-top-%:
 	$(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD)/tb TEST=$* $(if $(filter accuracy_%,$*),accuracy,run)
