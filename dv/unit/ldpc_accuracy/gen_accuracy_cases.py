@@ -119,14 +119,15 @@ def main():
         if mismatches:
             problems.append(f"{name}: batch differs from ldpc_model.decode on RTL blocks "
                             f"{mismatches[:8]}")
-    with open(os.path.join(args.out, "codes.txt"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    print(f"{len(lines)} codes of {args.rtl_blocks} RTL blocks in {args.out}, "
-          f"{time.time() - start:.0f} s")
+    print(f"{len(lines)} codes of {args.rtl_blocks} RTL blocks, {time.time() - start:.0f} s")
     for problem in problems:
         print(f"FAIL {problem}")
+
+    # The list is left unwritten after a failure, so that make runs the writer again.
     if problems:
         sys.exit(1)
+    with open(os.path.join(args.out, "codes.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 if __name__ == "__main__":
