@@ -121,7 +121,7 @@ that decide a block. A check-to-variable magnitude of 15.75 is above the
 point where min-sum messages stop changing a decision at the code rates of
 the standard, and 6 bits keep each record at 36 bits per row. The accuracy
 target (block errors at most 1.1 times those of floating point) is the check
-of both choices.
+of both choices, and section 5 gives its results.
 
 3. Decoding
 ===========
@@ -194,3 +194,106 @@ the table's generator with a cycle model of this pipeline. The order reads
 first the columns that the previous layer does not write, and the shared
 columns in the order the previous layer writes them. It affects throughput
 only.
+
+5. Accuracy
+===========
+
+5.1 Method
+----------
+
+The bit-true model is measured against a floating-point layered offset
+min-sum decoder (``dv/model/ldpc_float.py``). It has the layer order, offset,
+iteration count and early termination rule of section 3, and computes in
+double precision without saturation or quantization. Both decoders run 8
+iterations with early termination, on blocks without CRC or fillers, sent
+from rv 0 with Ncb = N. Every block carries random information bits and is
+encoded with the parity-check submatrices of the py3gpp encoder, and every
+codeword is checked against every check of its graph. A block error is a block whose K hard bits differ from
+the information bits.
+
+The channel is BPSK over AWGN, with the SNR given as Es/N0 = 1 / (2 sigma^2).
+Both decoders receive the channel LLRs ``2 L``, where ``L = 2 y / sigma^2``.
+The bit-true model and the RTL receive ``round(4 * 2 L)``, saturated to +-127,
+which is the 8-bit format of section 2 with a step of 1/8 of a channel LLR.
+The OFFSET register is 4, an offset of 1.0 in the units of both decoders and
+0.5 in channel LLRs. With a gain of 1 and OFFSET 2 the floating-point
+decoder makes exactly the same decisions, because the offset scales with the
+LLRs.
+
+The table lists the codes, which the ZMAX 32 build supports. The blocks of
+point i (0 to 2) of a code are drawn from ``numpy.random.default_rng(10 c +
+i)`` in chunks of 200 blocks, the information bits of a chunk before its
+noise.
+
+========  ==  ==  ==  =====  ======  =====================  ===================  =====
+Code      BG  Z   m   E      Rate    Es/N0 (dB)             Blocks               c
+========  ==  ==  ==  =====  ======  =====================  ===================  =====
+bg1_low   1   32  46  2,112  1/3     -3.8, -3.6, -3.4       600, 1,200, 4,000    1
+bg1_high  1   32  4   768    11/12   3.8, 4.1, 4.4          600, 1,200, 3,000    2
+bg2_low   2   32  42  1,600  1/5     -6.3, -6.0, -5.7       600, 1,200, 4,000    3
+bg2_high  2   32  4   384    5/6     2.5, 2.9, 3.3          600, 1,200, 5,000    4
+========  ==  ==  ==  =====  ======  =====================  ===================  =====
+
+At every point the floating-point decoder must make at least 100 block
+errors, and the bit-true model at most 1.1 times as many.
+
+The statistics use a bit-true decoder that runs many blocks at once
+(``dv/model/ldpc_batch.py``). Its APP values, iteration count and PARITY
+must equal those of ``ldpc_model.decode`` on every 50th block of every point
+and on every block that the RTL runs. The floating-point decoder is checked
+on one block of every chunk against ``ldpc_model.decode`` with its
+saturation limits lifted, fed with the quantized LLRs. The two must agree
+exactly there, because every value stays a multiple of 0.25.
+
+The ZMAX 32 build of ``mzd_ldpc_top`` decodes the first 300 blocks of the
+middle point of each code, back to back and without back-pressure. Every
+status beat and hard-bit beat must equal the bit-true model, the RTL block
+errors are counted from its hard bits against the information bits, and the
+BLOCKS, FAILED and ITERATIONS registers must match at the end.
+
+5.2 Results
+-----------
+
+The table gives the block errors of ``make test-unit-ldpc_accuracy``. The
+last two columns come from ``make ldpc-accuracy-gain1``, which decodes the
+same blocks with a gain of 1 and OFFSET 2 and checks nothing. Its
+floating-point counts equal those of the first run.
+
+========  ==========  ======  =====  ========  =====  ================  =============
+Code      Es/N0 (dB)  Blocks  Float  Bit-true  Ratio  Bit-true, gain 1  Ratio, gain 1
+========  ==========  ======  =====  ========  =====  ================  =============
+bg1_low   -3.8        600     208    215       1.034  214               1.029
+bg1_low   -3.6        1,200   181    178       0.983  211               1.166
+bg1_low   -3.4        4,000   165    155       0.939  185               1.121
+bg1_high  3.8         600     266    263       0.989  265               0.996
+bg1_high  4.1         1,200   230    224       0.974  235               1.022
+bg1_high  4.4         3,000   158    168       1.063  157               0.994
+bg2_low   -6.3        600     241    253       1.050  272               1.129
+bg2_low   -6.0        1,200   210    206       0.981  228               1.086
+bg2_low   -5.7        4,000   200    217       1.085  234               1.170
+bg2_high  2.5         600     230    228       0.991  234               1.017
+bg2_high  2.9         1,200   161    165       1.025  164               1.019
+bg2_high  3.3         5,000   161    167       1.037  170               1.056
+========  ==========  ======  =====  ========  =====  ================  =============
+
+The RTL equalled the bit-true model on all 1,200 blocks. The table gives
+the block errors of the first 300 blocks of each middle point, as printed by
+``make test-unit-ldpc_accuracy``.
+
+========  ==========  =====  ========  ===
+Code      Es/N0 (dB)  Float  Bit-true  RTL
+========  ==========  =====  ========  ===
+bg1_low   -3.6        40     37        37
+bg1_high  4.1         53     52        52
+bg2_low   -6.0        46     45        45
+bg2_high  2.9         34     34        34
+========  ==========  =====  ========  ===
+
+With a gain of 1 the bit-true model misses the 1.1 rule at four of the six
+low-rate points. ``make ldpc-accuracy-gain1`` also decodes the quantized
+LLRs in floating point, and that decoder makes the same number of block
+errors as the bit-true model at 11 of the 12 points (170 and 171 at the
+last). The loss therefore comes from the channel LLR step of 1/4, which is
+coarse against channel LLRs of about 1 at these SNRs, and not from the widths
+of APP, Q or the C2V magnitudes. At the low code rates, LLRs of natural
+scale therefore meet the rule only after a gain of 2.

@@ -13,8 +13,9 @@ Liu, 2007), sections 3 and 4.
 The second block, `mzd_ldpc_top`, is a layered 5G NR LDPC decoder with rate
 recovery and HARQ soft combining, usable alone. Its extrinsic LLRs have the
 format of the detector's priors. It decodes and is tested end to end against
-a bit-true model (see LDPC Decoder below), and its synthesis, proofs and
-accuracy against floating point are still to come.
+a bit-true model, and its block errors are measured against a
+floating-point decoder (see LDPC Decoder below). Its synthesis and proofs
+are still to come.
 
 ## Block Diagram
 
@@ -59,6 +60,7 @@ targets are listed below.
 | `make test` | every unit testbench, the top-level tests and the corner builds, then the tally, which names them `unit:<unit>`, `top:<test>` and `corner:<build>` |
 | `make test-unit-<unit>` | one unit testbench, such as `make test-unit-chol`, built in `build/unit/<unit>` |
 | `make test-top-<test>` | one top-level test, such as `make test-top-fairness`, built in `build/tb` |
+| `make ldpc-accuracy-gain1` | the LDPC accuracy points of `make test-unit-ldpc_accuracy` with channel LLRs at their natural scale, printed and not checked, outside `make test` |
 | `make test-corner-<build>-<test>` | one top-level test in a build corner, such as `make test-corner-8_16_32_4-throughput_k32`, built in `build/tb_<build>` |
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
 | `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
@@ -582,13 +584,14 @@ The decoder provides the following. Each item names the tests that exercise it.
 - Status with iterations, PARITY and CRC_OK (CRC24A, CRC24B, CRC16), hard bits, soft LLRs sat8(APP - CH) in the order of e_k, and the HARQ buffer, on a 256-bit stream with TDEST (`unit:ldpc_egress`).
 - Two banks passed from rate recovery to the core to the output in input order (`unit:ldpc_decode`).
 - Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
+- Block errors on BPSK over AWGN within 1.1 times those of a floating-point layered offset min-sum decoder (`dv/model/ldpc_float.py`), for both graphs at a low and a high rate, and 1,200 noisy blocks through the ZMAX 32 build equal to the bit-true model (`unit:ldpc_accuracy`, "LDPC Decoder: Datapath" section 5).
 - The edge table is generated from the standard's tables by `rtl/ldpc/mzd_ldpc_bg_rom_gen.py`, whose cycle model orders the columns of each layer.
 
 The model (`dv/model/ldpc_model.py`) is bit-true and takes its base graphs
 and encoder from py3gpp. The case writers check every ROM entry against
 those tables and every codeword against the checks of its graph. Every
-unit test runs in a ZMAX 32 and a ZMAX 384 build. The table lists what
-they measured.
+unit test runs in a ZMAX 32 and a ZMAX 384 build, except the accuracy test,
+which runs the ZMAX 32 build only. The table lists what they measured.
 
 | Figure | Condition | Result | Target | Make target |
 |---|---|---|---|---|
@@ -603,6 +606,24 @@ they measured.
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
 | Top level | 24 packets per build with every error, register changes, counters and interrupt | every output beat and register equal | equal | `make test-unit-ldpc_top` |
+| Block errors, bit-true / float, BG1 Z 32 m 46 E 2,112 (rate 1/3) | BPSK over AWGN, Es/N0 -3.8 / -3.6 / -3.4 dB, 600 / 1,200 / 4,000 blocks, 8 iterations with early termination, channel LLRs with a gain of 2 and OFFSET 4 | 215/208, 178/181, 155/165 | at most 1.1 x float, at least 100 float errors | `make test-unit-ldpc_accuracy` |
+| Block errors, bit-true / float, BG1 Z 32 m 4 E 768 (rate 11/12) | the same at 3.8 / 4.1 / 4.4 dB, 600 / 1,200 / 3,000 blocks | 263/266, 224/230, 168/158 | the same | `make test-unit-ldpc_accuracy` |
+| Block errors, bit-true / float, BG2 Z 32 m 42 E 1,600 (rate 1/5) | the same at -6.3 / -6.0 / -5.7 dB, 600 / 1,200 / 4,000 blocks | 253/241, 206/210, 217/200 | the same | `make test-unit-ldpc_accuracy` |
+| Block errors, bit-true / float, BG2 Z 32 m 4 E 384 (rate 5/6) | the same at 2.5 / 2.9 / 3.3 dB, 600 / 1,200 / 5,000 blocks | 228/230, 165/161, 167/161 | the same | `make test-unit-ldpc_accuracy` |
+| Block errors of the RTL, float / bit-true / RTL | ZMAX 32 build, the first 300 blocks of each middle point above (BG1 low, BG1 high, BG2 low, BG2 high), back to back | 40/37/37, 53/52/52, 46/45/45, 34/34/34, every status and hard-bit beat equal to the bit-true model | RTL equal to the bit-true model | `make test-unit-ldpc_accuracy` |
+| Block errors, bit-true / float, channel LLRs at natural scale | the same blocks with a gain of 1 and OFFSET 2, the twelve points in the order above | 214/208, 211/181, 185/165, 265/266, 235/230, 157/158, 272/241, 228/210, 234/200, 234/230, 164/161, 170/161 | none, printed and not checked | `make ldpc-accuracy-gain1` |
+
+The accuracy test decodes every block in both model decoders and, for
+the RTL blocks and a sample of the others, in the per-block model, as
+described in "LDPC Decoder: Datapath" section 5. Under `make test
+COVERAGE=1` it took 3 min 48 s on two cores (`taskset -c 2-7`, JOBS=2):
+132 s for the instrumented build, 38 s for the twelve model points, about
+40 s for the RTL blocks in the per-block model and 18 s of simulation. The
+model points alone took 38 to 119 s on two cores of the shared machine, so
+all twelve run in `make test` and no separate target is needed. The
+Verilator build uses `-O1`, because at `-O0` it builds in 24 s but
+simulates for 213 s. The time of all the decoder's tests together on eight
+cores was not measured.
 
 The input rate is measured on `mzd_ldpc_decode`, below the input port, from
 the descriptor of the third block of a group to that of the fifth. With
@@ -637,7 +658,10 @@ yet built or a weakness that a test or a reading found.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
 - No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy.
 - The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
-- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The accuracy of the bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
+- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The closed loop with the detector is not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
+- The LDPC accuracy target is met only with channel LLRs scaled by 2 before the 8-bit input format (OFFSET 4). At their natural scale (`make ldpc-accuracy-gain1`, OFFSET 2) the bit-true model has 1.166, 1.121, 1.129 and 1.170 times the floating-point block errors at four of the six low-rate points. A floating-point decoder fed with the same quantized LLRs makes as many errors as the bit-true model, so the loss comes from the input step of 1/4 LLR and not from the widths inside the decoder. The gain that a source of LLRs, such as the detector, must apply is not specified in `doc/ldpc_interface.rst`.
+- The LDPC accuracy ratios rest on 155 to 272 block errors per point, so their statistical spread is a few percent. The largest, 1.085 at BG2 rate 1/5 and -5.7 dB, is close to the 1.1 limit, and other seeds could put a point above it.
+- The LDPC accuracy test runs the RTL on 300 blocks of each middle point, not on the whole point, because every RTL block is also decoded by the per-block model, at about 0.1 s per block. Those blocks have no input gaps, no output back-pressure, no fillers, no CRC and one rv.
 - The LDPC registers ignore the write strobes and address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
 - The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
