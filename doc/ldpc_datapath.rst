@@ -208,8 +208,8 @@ double precision without saturation or quantization. Both decoders run 8
 iterations with early termination, on blocks without CRC or fillers, sent
 from rv 0 with Ncb = N. Every block carries random information bits and is
 encoded with the parity-check submatrices of the py3gpp encoder, and every
-codeword is checked against every check of its graph. A block error is a block whose K hard bits differ from
-the information bits.
+codeword is checked against every check of its graph. A block error is a
+block whose K hard bits differ from the information bits.
 
 The channel is BPSK over AWGN, with the SNR given as Es/N0 = 1 / (2 sigma^2).
 Both decoders receive the channel LLRs ``2 L``, where ``L = 2 y / sigma^2``.
