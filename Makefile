@@ -18,6 +18,8 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
               prep_bound_cell
 EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness corner:1_4_4_1 corner:8_16_32_4 \
                corner:8_16_32_4/throughput_k32
+# detector and LDPC decoder together, in dv/system
+SYSTEM_TESTS := loop
 
 .PHONY: all lint test coverage elab formal synth pnr gatesim mutants clean
 
@@ -55,13 +57,16 @@ TEST_BUILD := $(BUILD)$(if $(filter 1,$(COVERAGE)),/cov)
 
 test:
 	COVERAGE=$(COVERAGE) bash dv/run_tests.sh $(TEST_BUILD) $(addprefix unit:,$(UNIT_TESTS)) \
-	    $(addprefix top:,$(TOP_TESTS)) $(EXTRA_TESTS)
+	    $(addprefix top:,$(TOP_TESTS)) $(EXTRA_TESTS) $(addprefix system:,$(SYSTEM_TESTS))
 
 test-unit-%:
 	$(MAKE) -f dv/unit/$*/unit.mk BUILD=$(BUILD)/unit/$*
 
 test-top-%:
 	$(MAKE) -f dv/tb/tb.mk BUILD=$(BUILD)/tb TEST=$* $(if $(filter accuracy_%,$*),accuracy,run)
+
+test-system-%:
+	$(MAKE) -f dv/system/system.mk BUILD=$(BUILD)/system TEST=$* run
 
 # a top-level test in a build corner, such as test-corner-8_16_32_4-throughput_k32
 corner_of = $(word 1,$(subst -, ,$(1)))

@@ -2,7 +2,8 @@
 # =============================================================================
 # run_tests.sh : run unit and top-level tests, print the tally
 # =============================================================================
-# Each argument is unit:<name>[/<target>], top:<test> or corner:<build>[/<test>].
+# Each argument is unit:<name>[/<target>], top:<test>, corner:<build>[/<test>] or
+# system:<test>.
 # Tests listed in dv/known_failures.txt are run and reported but do not fail the
 # tally. With --one, a single test runs, its log goes to stdout and the exit
 # status is its verdict. COVERAGE=1 builds with coverage and leaves one data
@@ -51,6 +52,9 @@ run_one() {
     [ "$corner" != "$name" ] && test="${name#*/}"
     make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb_$corner" CORNER="$corner" \
       TEST="$test" "${coverage[@]}" run >"$log" 2>&1
+  elif [ "$kind" = system ]; then
+    make --no-print-directory -f dv/system/system.mk BUILD="$build/system" TEST="$name" \
+      "${coverage[@]}" run >"$log" 2>&1
   else
     local target=run
     # accuracy cases are scored after the run
