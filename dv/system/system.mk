@@ -8,10 +8,15 @@ PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 include dv/coverage/coverage.mk
 
-# The ZMAX 384 decoder and -O2 double the build time, so the loop builds the
-# ZMAX 32 decoder and compiles the design at -O1.
-ZMAX   ?= 32
+# The design compiles at -O1, which takes about 60 % of the compile time of -O2.
+ZMAX   ?= 384
 OPT    ?= -O1
+
+# Coverage leaves the decoder out, whose data comes from its ZMAX 32 unit
+# builds, because its instrumented ZMAX 384 build takes over a quarter hour.
+ifeq ($(COVERAGE),1)
+COVERAGE_FLAGS += dv/system/loop_coverage.vlt
+endif
 
 # Same compile set-up as the top-level testbench: no inlining, out-of-line
 # bus tasks, testbench files at -O0 (see system_opt.mk).
@@ -59,7 +64,8 @@ cases: $(CASE_DIR)/loop_cfg.txt
 $(CASE_DIR)/loop_cfg.txt: $(CASE_GEN)
 	$(PYTHON) dv/system/loop_cases.py --out $(CASE_DIR) --jobs $(GEN_JOBS)
 
-$(SIM): $(TB_SOURCES) rtl/mzd.f rtl/mzd_ldpc.f $(RTL_SOURCES) dv/system/system_opt.mk
+$(SIM): $(TB_SOURCES) rtl/mzd.f rtl/mzd_ldpc.f $(RTL_SOURCES) dv/system/system_opt.mk \
+        dv/system/loop_coverage.vlt
 	mkdir -p $(BUILD)/obj
 	verilator $(VERILATOR_FLAGS) $(RTL_SOURCES) $(TB_SOURCES) -Mdir $(BUILD)/obj -o Vtb_loop
 	$(MAKE) -C $(BUILD)/obj -j $(JOBS) -f Vtb_loop.mk -f $(CURDIR)/dv/system/system_opt.mk \
