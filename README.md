@@ -39,8 +39,8 @@ The repository holds the following folders and files.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, file lists `rtl/mzd.f` (detector) and `rtl/mzd_ldpc.f` (LDPC decoder in `rtl/ldpc`), lint waivers `rtl/lint.vlt` |
-| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), proof harnesses and bound checkers (`dv/formal`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), coverage report and exclusions (`dv/coverage`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`), test runner and known failures |
-| `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `verification.rst` (formal proofs), `design_review.rst`, `ldpc_interface.rst` (LDPC ports, packets, registers, errors), `ldpc_datapath.rst` (LDPC code facts, formats, decoding rules, core pipeline) |
+| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), loop test of the detector and the LDPC decoder (`dv/system`), proof harnesses and bound checkers (`dv/formal`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), coverage report and exclusions (`dv/coverage`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`), test runner and known failures |
+| `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `verification.rst` (formal proofs), `design_review.rst`, `ldpc_interface.rst` (LDPC ports, packets, registers, errors), `ldpc_datapath.rst` (LDPC code facts, formats, decoding rules, core pipeline), `system.rst` (glue and loop test of the detector and the LDPC decoder) |
 | `syn/` | OpenROAD flow configuration, SDC, elaboration, synthesis, timing and layout scripts, layout report, unit wrappers for reduced builds, all for ASAP7 |
 | `sw/include/` | register headers for software, `mzd_regs.h` (detector) and `mzd_ldpc_regs.h` (LDPC decoder) |
 
@@ -56,10 +56,11 @@ targets are listed below.
 | Command | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, and both on `mzd_ldpc_top` at ZMAX 384 |
-| `make test` | every unit testbench, the top-level tests and the corner builds, then the tally, which names them `unit:<unit>`, `top:<test>` and `corner:<build>` |
+| `make test` | every unit testbench, the top-level tests, the corner builds and the loop test, then the tally, which names them `unit:<unit>`, `top:<test>`, `corner:<build>` and `system:loop` |
 | `make test-unit-<unit>` | one unit testbench, such as `make test-unit-chol`, built in `build/unit/<unit>` |
 | `make test-top-<test>` | one top-level test, such as `make test-top-fairness`, built in `build/tb` |
 | `make test-corner-<build>-<test>` | one top-level test in a build corner, such as `make test-corner-8_16_32_4-throughput_k32`, built in `build/tb_<build>` |
+| `make test-system-loop` | the detector and the LDPC decoder in a closed loop (`doc/system.rst`), built in `build/system` |
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
 | `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
 | `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
@@ -609,6 +610,29 @@ the descriptor of the third block of a group to that of the fifth. With
 every option, BG1 is bound by the output and refill of the free bank (1,618
 output and 1,584 input beats) rather than by decoding.
 
+## Detection-Decoding Loop
+
+`make test-system-loop` builds the default detector and the default LDPC
+decoder (ZMAX 384) in one testbench (`dv/system`) and passes 80 code blocks
+through them twice. Pass 1 detects and decodes, and pass 2 detects again
+with the decoder's soft LLRs as priors and the saved order, then decodes.
+The glue between the blocks (bit selection and interleaving of 3GPP TS
+38.212, section 5.4.2.2, the mapping onto 64-QAM vectors of 4 layers and
+the way back) and the set-up are specified in `doc/system.rst`. The channel
+is 4x4 i.i.d. Rayleigh at 14 dB, and the code is BG2 with Z 32, K' 304 and
+E 480. The table lists the figures that the test printed.
+
+| Figure | Condition | Result | Target | Make target |
+|---|---|---|---|---|
+| Block errors of the composed models, pass 1 / pass 2 | 80 blocks, detector model, glue and bit-true decoder model | 43 / 22 | fewer in pass 2 | `make test-system-loop` |
+| Bit errors of the composed models, pass 1 / pass 2 | the same, 24,320 bits | 1,408 / 1,035 | none, printed | `make test-system-loop` |
+| Block errors of the RTL, pass 1 / pass 2 | the same blocks through mzd_top and mzd_ldpc_top | 42 / 22 | fewer in pass 2, pass 2 at most 1.1 x models + 1 block (25) | `make test-system-loop` |
+| Bit errors of the RTL, pass 1 / pass 2 | the same | 1,382 / 1,023 | pass 2 at most 1.1 x models + K' (1,442) | `make test-system-loop` |
+| Decoder output equal to the decoder model on the RTL detector's LLRs | both passes, every status, hard-bit and soft beat | 160 of 160 blocks | every block | `make test-system-loop` |
+| Hard-decision bit errors of the detector, block / model on the same inputs | pass 1 / pass 2, 38,400 bits each | 3,553 / 3,524 and 2,047 / 2,032 | at most 1.1 x model | `make test-system-loop` |
+| LLR sign agreement where the model's magnitude exceeds 1 | the same | 100 % of 33,409 and 35,929 bits | 99.5 % | `make test-system-loop` |
+| Run time of the whole test, build included | two cores (`taskset`, `JOBS=2`), machine shared | 5 min 13 s (503 s of processor time) with 1.6 cores used, 7 min 53 s (515 s) with 1.1 | about 6 min | `make test-system-loop` |
+
 ## Release 1.0
 
 Release 1.0 is the block that this README and `doc/` describe: the default
@@ -637,11 +661,14 @@ yet built or a weakness that a test or a reading found.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
 - No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy.
 - The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
-- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The accuracy of the bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
+- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The accuracy of the bit-true model against floating point is not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
 - The LDPC registers ignore the write strobes and address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
 - The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
+- The loop test (`make test-system-loop`) was timed only on the shared machine, where it took 5 min 13 s with 1.6 of its two cores used and 7 min 53 s with 1.1, about 510 s of processor time each. The second run misses the aim of about six minutes on two cores, and `make test` grows by this time. The ZMAX 32 decoder (`make test-system-loop ZMAX=32`) gives the same figures in 3 min 48 s (303 s). Under `COVERAGE=1` the loop test instruments the detector only, because the instrumented ZMAX 384 decoder takes over a quarter of an hour to build.
+- The loop test's limit on pass 2 of the RTL (1.1 times the models' errors plus one block) carries the detector's own targets over to decoded errors, but it is not derived exactly: near the decoding threshold a small rise of the detector's errors can move more than one block. It runs one SNR, one code and one extra pass, with both streams at full rate and no HARQ combining.
+- The loop maps the interleaved bits onto the detector's own 64-QAM labels, not those of 3GPP TS 38.211, section 5.1.5, so it shows the loop of the two blocks, not a standard-conformant uplink chain.
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, under `corner:8_16_32_4/throughput_k32` of `make test`. In that build one cell cannot keep four engines busy. With tiles of 256 the idle monitor puts 6,848 of 7,472 idle engine cycles under output or retirement back-pressure (the cell's job FIFO or output ring). With tiles of 32 it puts 2,926 of 6,152 under a context still in prep and 2,692 under back-pressure, where prep, at about 111 cycles per tile, is nearly as busy as four engines that need a tile of 32 vectors every 128 cycles. The cause of those waits was not traced further. A single cell therefore reaches 0.2084 and 0.1983 vectors/cycle at K 32 against 0.25 for four busy engines. The K = 32 target of 0.125 is met, and a busy engine takes a vector every 16 cycles.
 - The synthesis total of `make synth` rests on part boundaries. A path that crosses one is timed in two halves against 30 % of the period each, so the total says nothing of how the parts would close as one netlist, and no part was laid out at full size. A wire that runs through a part from one black box to another, or to a port, is charged both budgets and shows 1,250 ps of slack with no logic on it.
