@@ -229,6 +229,7 @@ Run                                    Wall time      Processor time
 Whole test, ZMAX 384, 1.6 cores used   5 min 13 s     503 s
 Whole test, ZMAX 384, 1.1 cores used   7 min 53 s     515 s
 Whole test, ZMAX 32, 1.3 cores used    3 min 48 s     303 s
+Whole test, COVERAGE=1, 1.1 cores      9 min 21 s     642 s
 Build alone, ZMAX 384 at -O2           12 min 53 s    724 s
 Stimulus and models (one process)      17 s           17 s
 Simulation, ZMAX 384                   38 s           37 s
@@ -238,4 +239,6 @@ Scoring (two processes)                9 s            9 s
 The build compiles the design at -O1, which takes about 60 % of the
 processor time of -O2. ``make test-system-loop ZMAX=32`` builds the ZMAX 32
 decoder instead, in less time and with the same figures, because the code
-has Z 32. The peak memory is 1.2 GB.
+has Z 32. With ``COVERAGE=1`` only the detector is instrumented
+(``dv/system/loop_coverage.vlt``), because the decoder's coverage comes from
+its ZMAX 32 unit builds. The peak memory is 1.2 GB.

@@ -666,7 +666,7 @@ yet built or a weakness that a test or a reading found.
 - The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
-- The loop test (`make test-system-loop`) was timed only on the shared machine, where it took 5 min 13 s with 1.6 of its two cores used and 7 min 53 s with 1.1, about 510 s of processor time each. The second run misses the aim of about six minutes on two cores, and `make test` grows by this time. The ZMAX 32 decoder (`make test-system-loop ZMAX=32`) gives the same figures in 3 min 48 s (303 s). Under `COVERAGE=1` the loop test instruments the detector only, because the instrumented ZMAX 384 decoder takes over a quarter of an hour to build.
+- The loop test (`make test-system-loop`) was timed only on the shared machine, where it took 5 min 13 s with 1.6 of its two cores used and 7 min 53 s with 1.1, about 510 s of processor time each. The second run misses the aim of about six minutes on two cores, and `make test` grows by this time. The ZMAX 32 decoder (`make test-system-loop ZMAX=32`) gives the same figures in 3 min 48 s (303 s). Under `COVERAGE=1` the loop test instruments the detector only, because the instrumented ZMAX 384 decoder takes over a quarter of an hour to build, and it took 9 min 21 s (642 s) with 1.1 cores used.
 - The loop test's limit on pass 2 of the RTL (1.1 times the models' errors plus one block) carries the detector's own targets over to decoded errors, but it is not derived exactly: near the decoding threshold a small rise of the detector's errors can move more than one block. It runs one SNR, one code and one extra pass, with both streams at full rate and no HARQ combining.
 - The loop maps the interleaved bits onto the detector's own 64-QAM labels, not those of 3GPP TS 38.211, section 5.1.5, so it shows the loop of the two blocks, not a standard-conformant uplink chain.
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
