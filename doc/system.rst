@@ -13,8 +13,10 @@ Manzini-MIMO System: Detection-Decoding Loop
 The detector ``mzd_top`` and the decoder ``mzd_ldpc_top`` share no port. A
 receiver joins them through glue that maps the bits of a code block onto the
 detector's vectors and carries LLRs between the two blocks. In the loop test
-(``dv/system``) this glue is part of the testbench, in SystemVerilog for the
-simulated blocks and in Python for the models, and it is specified here.
+(``dv/system``) this glue is part of the testbench and is specified here.
+The stimulus writer maps the code blocks onto vectors, and the LLRs are
+carried back by SystemVerilog for the simulated blocks and by Python for
+the models.
 
 A code block is detected and decoded twice:
 
@@ -71,7 +73,9 @@ Vector bits     Layer      Axis
 The symbols carry the detector's Gray labels ("Manzini-MIMO Detector:
 Datapath", section 1.1), not those of 3GPP TS 38.211, section 5.1.5, which
 put bits 0, 2 and 4 of a symbol on I. The loop only needs the transmitter
-and the glue to agree.
+and the glue to agree. Scrambling (3GPP TS 38.211, section 6.3.1.1) is left
+out, because it would flip bits in the transmitter and the signs of the same
+LLRs in the glue and change nothing else.
 
 3. LLRs Between the Blocks
 ==========================

@@ -631,7 +631,7 @@ E 480. The table lists the figures that the test printed.
 | Decoder output equal to the decoder model on the RTL detector's LLRs | both passes, every status, hard-bit and soft beat | 160 of 160 blocks | every block | `make test-system-loop` |
 | Hard-decision bit errors of the detector, block / model on the same inputs | pass 1 / pass 2, 38,400 bits each | 3,553 / 3,524 and 2,047 / 2,032 | at most 1.1 x model | `make test-system-loop` |
 | LLR sign agreement where the model's magnitude exceeds 1 | the same | 100 % of 33,409 and 35,929 bits | 99.5 % | `make test-system-loop` |
-| Run time of the whole test, build included | two cores (`taskset`, `JOBS=2`), machine shared | 5 min 13 s (503 s of processor time) with 1.6 cores used, 7 min 53 s (515 s) with 1.1 | about 6 min | `make test-system-loop` |
+| Run time of the whole test, build included | two cores (`taskset`, `JOBS=2`), machine shared | 5 min 13 s (503 s of processor time) with 1.6 cores used, 7 min 53 s (515 s) with 1.1 | about 6 min, the guide for this test | `make test-system-loop` |
 
 ## Release 1.0
 
