@@ -40,8 +40,8 @@ The repository holds the following folders and files.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, file lists `rtl/mzd.f` (detector) and `rtl/mzd_ldpc.f` (LDPC decoder in `rtl/ldpc`), lint waivers `rtl/lint.vlt` |
-| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), proof harnesses and bound checkers (`dv/formal`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), coverage report and exclusions (`dv/coverage`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`), test runner and known failures |
-| `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `verification.rst` (formal proofs), `design_review.rst`, `ldpc_interface.rst` (LDPC ports, packets, registers, errors), `ldpc_datapath.rst` (LDPC code facts, formats, decoding rules, core pipeline) |
+| `dv/` | NumPy model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), loop test of the detector and the LDPC decoder (`dv/system`), proof harnesses and bound checkers (`dv/formal`), gate-level testbench (`dv/gate`), RAM macro models (`dv/models`), coverage report and exclusions (`dv/coverage`), mutants (`dv/mutants`), fixtures (`dv/tests/fixtures`), test runner and known failures |
+| `doc/` | `interface.rst` (ports, formats, registers), `datapath.rst` (algorithm, widths, tolerances), `scheduling.rst` (ingress and scheduler), `verification.rst` (formal proofs), `design_review.rst`, `ldpc_interface.rst` (LDPC ports, packets, registers, errors), `ldpc_datapath.rst` (LDPC code facts, formats, decoding rules, core pipeline), `system.rst` (glue and loop test of the detector and the LDPC decoder) |
 | `syn/` | OpenROAD flow configuration, SDC, elaboration, synthesis, timing and layout scripts, layout report, unit wrappers for reduced builds, all for ASAP7 |
 | `sw/include/` | register headers for software, `mzd_regs.h` (detector) and `mzd_ldpc_regs.h` (LDPC decoder) |
 
@@ -57,11 +57,12 @@ targets are listed below.
 | Command | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, and both on `mzd_ldpc_top` at ZMAX 384 |
-| `make test` | every unit testbench, the top-level tests and the corner builds, then the tally, which names them `unit:<unit>`, `top:<test>` and `corner:<build>` |
+| `make test` | every unit testbench, the top-level tests, the corner builds and the loop test, then the tally, which names them `unit:<unit>`, `top:<test>`, `corner:<build>` and `system:loop` |
 | `make test-unit-<unit>` | one unit testbench, such as `make test-unit-chol`, built in `build/unit/<unit>` |
 | `make test-top-<test>` | one top-level test, such as `make test-top-fairness`, built in `build/tb` |
 | `make ldpc-accuracy-gain1` | the LDPC accuracy points of `make test-unit-ldpc_accuracy` with channel LLRs at their natural scale, printed and not checked, outside `make test` |
 | `make test-corner-<build>-<test>` | one top-level test in a build corner, such as `make test-corner-8_16_32_4-throughput_k32`, built in `build/tb_<build>` |
+| `make test-system-loop` | the detector and the LDPC decoder in a closed loop (`doc/system.rst`), built in `build/system` |
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
 | `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
 | `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
@@ -634,6 +635,29 @@ the descriptor of the third block of a group to that of the fifth. With
 every option, BG1 is bound by the output and refill of the free bank (1,618
 output and 1,584 input beats) rather than by decoding.
 
+## Detection-Decoding Loop
+
+`make test-system-loop` builds the default detector and the default LDPC
+decoder (ZMAX 384) in one testbench (`dv/system`) and passes 80 code blocks
+through them twice. Pass 1 detects and decodes, and pass 2 detects again
+with the decoder's soft LLRs as priors and the saved order, then decodes.
+The glue between the blocks (bit selection and interleaving of 3GPP TS
+38.212, section 5.4.2.2, the mapping onto 64-QAM vectors of 4 layers and
+the way back) and the set-up are specified in `doc/system.rst`. The channel
+is 4x4 i.i.d. Rayleigh at 14 dB, and the code is BG2 with Z 32, K' 304 and
+E 480. The table lists the figures that the test printed.
+
+| Figure | Condition | Result | Target | Make target |
+|---|---|---|---|---|
+| Block errors of the composed models, pass 1 / pass 2 | 80 blocks, detector model, glue and bit-true decoder model | 43 / 22 | fewer in pass 2 | `make test-system-loop` |
+| Bit errors of the composed models, pass 1 / pass 2 | the same, 24,320 bits | 1,408 / 1,035 | none, printed | `make test-system-loop` |
+| Block errors of the RTL, pass 1 / pass 2 | the same blocks through mzd_top and mzd_ldpc_top | 42 / 22 | fewer in pass 2, pass 2 at most 1.1 x models + 1 block (25) | `make test-system-loop` |
+| Bit errors of the RTL, pass 1 / pass 2 | the same | 1,382 / 1,023 | pass 2 at most 1.1 x models + K' (1,442) | `make test-system-loop` |
+| Decoder output equal to the decoder model on the RTL detector's LLRs | both passes, every status, hard-bit and soft beat | 160 of 160 blocks | every block | `make test-system-loop` |
+| Hard-decision bit errors of the detector, block / model on the same inputs | pass 1 / pass 2, 38,400 bits each | 3,553 / 3,524 and 2,047 / 2,032 | at most 1.1 x model | `make test-system-loop` |
+| LLR sign agreement where the model's magnitude exceeds 1 | the same | 100 % of 33,409 and 35,929 bits | 99.5 % | `make test-system-loop` |
+| Run time of the whole test, build included | two cores (`taskset`, `JOBS=2`), machine shared | 5 min 13 s (503 s of processor time) with 1.6 cores used, 7 min 53 s (515 s) with 1.1 | about 6 min, the guide for this test | `make test-system-loop` |
+
 ## Release 1.0
 
 Release 1.0 is the block that this README and `doc/` describe: the default
@@ -661,7 +685,7 @@ yet built or a weakness that a test or a reading found.
 - The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
-- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The closed loop with the detector is not run.
+- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted.
 - The LDPC decoder takes a stored HARQ value of -128 as -127, and its CRC_OK is 0 for a block without a CRC type.
 - The LDPC accuracy target is met only with channel LLRs scaled by 2 before the 8-bit input format (OFFSET 4). At their natural scale (`make ldpc-accuracy-gain1`, OFFSET 2) the bit-true model has 1.166, 1.121, 1.129 and 1.170 times the floating-point block errors at four of the six low-rate points. A floating-point decoder fed with the same quantized LLRs makes as many errors as the bit-true model, so the loss comes from the input step of 1/4 LLR and not from the widths inside the decoder. The gain that a source of LLRs, such as the detector, must apply is not specified in `doc/ldpc_interface.rst`.
 - The LDPC accuracy ratios rest on 155 to 272 block errors per point, so their statistical spread is a few percent. The largest, 1.085 at BG2 rate 1/5 and -5.7 dB, is close to the 1.1 limit, and other seeds could put a point above it.
@@ -669,6 +693,9 @@ yet built or a weakness that a test or a reading found.
 - The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
+- The loop test (`make test-system-loop`) was timed only on the shared machine, where it took 5 min 13 s with 1.6 of its two cores used and 7 min 53 s with 1.1, about 510 s of processor time each. The second run misses the aim of about six minutes on two cores, and `make test` grows by this time. The ZMAX 32 decoder (`make test-system-loop ZMAX=32`) gives the same figures in 3 min 48 s (303 s). Under `COVERAGE=1` the loop test instruments the detector only, because the instrumented ZMAX 384 decoder takes over a quarter of an hour to build, and it took 9 min 21 s (642 s) with 1.1 cores used.
+- The loop test's limit on pass 2 of the RTL (1.1 times the models' errors plus one block) carries the detector's own targets over to decoded errors, but it is not derived exactly: near the decoding threshold a small rise of the detector's errors can move more than one block. It runs one SNR, one code and one extra pass, with both streams at full rate and no HARQ combining.
+- The loop maps the interleaved bits onto the detector's own 64-QAM labels, not those of 3GPP TS 38.211, section 5.1.5, so it shows the loop of the two blocks, not a standard-conformant uplink chain.
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, under `corner:8_16_32_4/throughput_k32` of `make test`. In that build one cell cannot keep four engines busy. With tiles of 256 the idle monitor puts 6,848 of 7,472 idle engine cycles under output or retirement back-pressure (the cell's job FIFO or output ring). With tiles of 32 it puts 2,926 of 6,152 under a context still in prep and 2,692 under back-pressure, where prep, at about 111 cycles per tile, is nearly as busy as four engines that need a tile of 32 vectors every 128 cycles. The cause of those waits was not traced further. A single cell therefore reaches 0.2084 and 0.1983 vectors/cycle at K 32 against 0.25 for four busy engines. The K = 32 target of 0.125 is met, and a busy engine takes a vector every 16 cycles.
 - The synthesis total of `make synth` rests on part boundaries. A path that crosses one is timed in two halves against 30 % of the period each, so the total says nothing of how the parts would close as one netlist, and no part was laid out at full size. A wire that runs through a part from one black box to another, or to a port, is charged both budgets and shows 1,250 ps of slack with no logic on it.
