@@ -239,6 +239,82 @@ def soft_llrs(graph, z, fillers, ncb, rv, e, app, ch):
 
 
 # =============================================================================
+# Packets
+# =============================================================================
+
+DESC_FIELDS = {"tag": (0, 16), "bg2": (16, 1), "harq_in": (17, 1), "harq_out": (18, 1),
+               "soft_out": (19, 1), "early": (20, 1), "crc": (21, 2), "iterations": (24, 5),
+               "z": (32, 9), "layers": (48, 6), "fillers": (64, 14), "ncb": (80, 15),
+               "rv": (96, 2), "e": (128, 17)}
+DEST = {"status": 0, "soft": 1, "harq": 2}
+ITER_MAX = 31
+
+
+def descriptor_word(fields):
+    """Descriptor beat of a dict of DESC_FIELDS, each field cut to its width."""
+    value = 0
+    for name, (lsb, width) in DESC_FIELDS.items():
+        value |= (int(fields.get(name, 0)) & ((1 << width) - 1)) << lsb
+    return value
+
+
+def descriptor_fields(word):
+    return {name: (word >> lsb) & ((1 << width) - 1) for name, (lsb, width) in DESC_FIELDS.items()}
+
+
+def descriptor_ok(fields, zmax=ZMAX_DEFAULT):
+    """True when every field of the descriptor keeps its rule."""
+    graph = 2 if fields["bg2"] else 1
+    kb, rows = GRAPH[graph]["kb"], GRAPH[graph]["rows"]
+    z = fields["z"]
+    if z not in lifting_sizes(zmax):
+        return False
+    n = (GRAPH[graph]["cols"] - 2) * z
+    return (4 <= fields["layers"] <= rows and fields["fillers"] < (kb - 2) * z
+            and (kb - 2) * z <= fields["ncb"] <= n and fields["e"] >= 1
+            and 1 <= fields["iterations"] <= ITER_MAX)
+
+
+def packet_beats(fields, llrs, stored=None):
+    """Input beats of a well-formed packet as (last, data)."""
+    data = [descriptor_word(fields)]
+    data += (llr_beats(stored) if stored is not None else []) + llr_beats(llrs)
+    return [(int(i == len(data) - 1), d) for i, d in enumerate(data)]
+
+
+def error_packet(tag, desc=0, length=0):
+    """Output of a packet discarded with DESC or LENGTH: the status beat alone."""
+    return [(DEST["status"], 1, status_beat(tag, desc=desc, length=length))]
+
+
+def block_packets(fields, llrs, stored, offset, iteration_cap):
+    """Output beats (dest, last, data) of a decoded block, and its status
+    summary (iterations run, PARITY, CRC_OK)."""
+    graph = 2 if fields["bg2"] else 1
+    z, fillers, ncb, rv, e = (fields[name] for name in ("z", "fillers", "ncb", "rv", "e"))
+    ch = combine(graph, z, fillers, ncb, rv, llrs, stored if fields["harq_in"] else None)
+    app = app_words(graph, z, fillers, ch)
+    iterations = min(fields["iterations"], iteration_cap)
+    app, run, clean = decode(graph, z, fields["layers"], app, iterations, offset, fields["early"])
+    k_info = GRAPH[graph]["kb"] * z - fillers
+    hard = hard_bits(app, z, k_info)
+    crc_ok = int(fields["crc"] != 0 and crc_remainder(hard, fields["crc"]) == 0)
+
+    packets = [[status_beat(fields["tag"], run, int(clean), crc_ok, 0, 0, k_info)] + bit_beats(hard)]
+    dests = [DEST["status"]]
+    if fields["soft_out"]:
+        packets.append(llr_beats(soft_llrs(graph, z, fillers, ncb, rv, e, app, ch)))
+        dests.append(DEST["soft"])
+    if fields["harq_out"]:
+        packets.append(llr_beats(harq_buffer(graph, z, fillers, ncb, ch)))
+        dests.append(DEST["harq"])
+    beats = []
+    for dest, packet in zip(dests, packets):
+        beats += [(dest, int(i == len(packet) - 1), d) for i, d in enumerate(packet)]
+    return beats, (run, int(clean), crc_ok)
+
+
+# =============================================================================
 # Bit-true decoder
 # =============================================================================
 
