@@ -81,7 +81,8 @@ from the stored buffer of the packet (HARQ_IN) or from zero. Channel LLRs are
 added in order of k, with symmetric saturation to +-127 after every addition,
 so that repeated positions and earlier transmissions combine in a fixed
 order. APP then starts from CH, with the punctured columns at 0 and the
-fillers at +511.
+fillers at +511. With Ncb below N, the codeword bits from Ncb + 2Z on are
+not held in the buffer and also start at 0.
 
 1.6 CRC
 -------

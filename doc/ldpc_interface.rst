@@ -90,7 +90,9 @@ on the last beat and on no other. A stored value of -128 is taken as -127.
 =================
 
 The packets of one block leave in the order status, soft, HARQ, and blocks
-leave in the order of their descriptors. TDEST names the packet.
+leave in the order of their descriptors. TDEST names the packet and holds
+its value on every beat of it. TLAST is set on the last beat of every
+packet and on no other.
 
 =====  ======  ==================================================================
 TDEST  Packet  Contents
@@ -115,8 +117,8 @@ Bits     Field        Meaning
 45:32    K            K', the number of hard bits that follow
 =======  ===========  =============================================================
 
-A packet with DESC or LENGTH returns its status beat alone, with TLAST,
-ITERATIONS, PARITY, CRC_OK and K zero.
+A packet with DESC or LENGTH returns its status beat alone. TLAST is set
+on it, and ITERATIONS, PARITY, CRC_OK and K are zero.
 
 5. Errors
 =========
@@ -155,7 +157,8 @@ Offset   Name         Access  Reset     Fields
 0x014    STATUS       RW1C    0         0 DESC, 1 LENGTH, 2 BLOCK (a status beat was sent)
 0x018    IRQ_ENABLE   RW      0         2:0 as STATUS
 0x020    BLOCKS       RO      0         blocks returned without an error
-0x024    FAILED       RO      0         of those, blocks without PARITY or with a failed CRC
+0x024    FAILED       RO      0         of those, blocks without PARITY, or with CRC_OK clear
+                                        under a CRC type
 0x028    ITERATIONS   RO      0         iterations run by those blocks, summed
 0x02C    DISCARDED    RO      0         packets returned with DESC or LENGTH
 =======  ===========  ======  ========  ===================================================
