@@ -91,13 +91,13 @@ The CRC of the descriptor's type is computed over the K' = K - F hard bits,
 first bit as the highest power, from a zero state. A block whose last bits
 are a correct CRC leaves a zero remainder.
 
-==========  ==========================  ======
+==========  ============================  ======
 Type        Polynomial (top bit implied)  Bits
-==========  ==========================  ======
-CRC24A      0x864CFB                    24
-CRC24B      0x800063                    24
-CRC16       0x1021                      16
-==========  ==========================  ======
+==========  ============================  ======
+CRC24A      0x864CFB                      24
+CRC24B      0x800063                      24
+CRC16       0x1021                        16
+==========  ============================  ======
 
 2. Number Formats
 =================
