@@ -24,6 +24,7 @@ import ldpc_model as model  # noqa: E402
 # Mix
 # =============================================================================
 
+OFFSET_RESET = 2
 SMALL_Z = 16
 E_SMALL = 600
 ITER_WEIGHTS = {1: 3, 2: 3, 3: 3, 4: 3, 5: 2, 6: 2, 8: 2, 12: 1, 20: 1, 31: 1}
@@ -191,10 +192,9 @@ def random_packets(rng, zmax, count, big_count):
     sizes = list(model.lifting_sizes(zmax))
     big_slots = set(rng.choice(np.arange(count), size=big_count, replace=False).tolist()) \
         if big_count else set()
-    offset, cap = int(model_offset_reset()), model.ITER_MAX
+    offset, cap = OFFSET_RESET, model.ITER_MAX
     packets = []
     victim_next = False
-    index = 0
     while len(packets) < count:
         tag = int(rng.integers(1 << 16))
         if rng.random() < 0.08:
@@ -237,14 +237,9 @@ def random_packets(rng, zmax, count, big_count):
                 victim_next = True
             packets.append((kind, offset, cap, gap, ready, inputs,
                             model.error_packet(tag, length=1), 2, 0, 0))
-        index += 1
     if victim_next:
         packets.pop()
     return packets
-
-
-def model_offset_reset():
-    return 2
 
 
 # =============================================================================
@@ -268,9 +263,9 @@ def throughput_packets(rng):
                   "e": n}
         llrs, stored = stimulus(np.random.default_rng(int(rng.integers(1 << 30))), fields)
         inputs = model.packet_beats(fields, llrs, stored)
-        outputs, status = model.block_packets(fields, llrs, stored, model_offset_reset(), 31)
+        outputs, status = model.block_packets(fields, llrs, stored, OFFSET_RESET, model.ITER_MAX)
         failed, run = summary(fields, status)
-        packet = (name, model_offset_reset(), 31, 0, 100, inputs, outputs, 1, failed, run)
+        packet = (name, OFFSET_RESET, model.ITER_MAX, 0, 100, inputs, outputs, 1, failed, run)
         cases += [packet] * THROUGHPUT_BLOCKS
     return cases
 
