@@ -582,6 +582,7 @@ The decoder provides the following. Each item names the tests that exercise it.
 - Status with iterations, PARITY and CRC_OK (CRC24A, CRC24B, CRC16), hard bits, soft LLRs sat8(APP - CH) in the order of e_k, and the HARQ buffer, on a 256-bit stream with TDEST (`unit:ldpc_egress`).
 - Two banks passed from rate recovery to the core to the output in input order (`unit:ldpc_decode`).
 - Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
+- Random packets at the top level over both base graphs, every lifting set, every rv, Ncb = N and below N, repetition, fillers, HARQ_IN, HARQ_OUT, SOFT_OUT, every CRC type, 1 to 31 iterations and early termination on and off, with the errors of the interface document interleaved, offset and iteration cap changed between packets, and random gaps and back-pressure on both streams (`unit:ldpc_random`).
 - The edge table is generated from the standard's tables by `rtl/ldpc/mzd_ldpc_bg_rom_gen.py`, whose cycle model orders the columns of each layer.
 
 The model (`dv/model/ldpc_model.py`) is bit-true and takes its base graphs
@@ -603,11 +604,29 @@ they measured.
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
 | Top level | 24 packets per build with every error, register changes, counters and interrupt | every output beat and register equal | equal | `make test-unit-ldpc_top` |
+| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about 15 % malformed | every output beat (TDATA, TDEST, TLAST) and the counters equal, except an assertion on Z 0 (Known Issues) | equal | `make test-unit-ldpc_random` |
+| Input LLRs per cycle at the input port | Z 384, 8 iterations, no early termination, seven blocks back to back from an idle decoder, descriptor of the fourth to that of the seventh, BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.29 (3,477 cycles per block, 434.6 per iteration) and 7.85 (2,446, 305.8) | at least 6 | `make test-unit-ldpc_random` |
+| Input LLRs per cycle at the input port | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 7.29 (3,477, 434.6) and 7.73 (2,483, 310.4) | at least 6 | `make test-unit-ldpc_random` |
 
-The input rate is measured on `mzd_ldpc_decode`, below the input port, from
-the descriptor of the third block of a group to that of the fifth. With
-every option, BG1 is bound by the output and refill of the free bank (1,618
-output and 1,584 input beats) rather than by decoding.
+The input rate of `unit:ldpc_decode` is measured on `mzd_ldpc_decode`, below
+the input port, from the descriptor of the third block of a group to that of
+the fifth. With every option, BG1 is bound there by the output and refill of
+the free bank (1,618 output and 1,584 input beats) rather than by decoding.
+`unit:ldpc_random` measures at the input port of `mzd_ldpc_top`, with the
+input at full rate and the output always ready. The interval from the third
+to the fourth descriptor of BG1 with every option is 5,221 cycles, and the
+later intervals settle at 3,477 cycles, as without options.
+
+The random test runs each build to its end with the design's assertions
+counted rather than fatal, and fails if a run printed a FAIL line or an
+assertion failed. Its case writer checks every CRC it attaches against the
+model's CRC. On the shared machine under load, the whole target took 301 s:
+about 230 s for the ZMAX 384 build at -O1, 6.5 s and 5.0 s for the two ZMAX 32
+runs, 25.0 s for the ZMAX 384 run (153,772 cycles) and 16.2 s for the
+throughput run (91,452 cycles). The shared AXI4-Stream models of `dv/tb` serve
+the detector's credit ports, so the test drives the input through
+`mzd_axis_src_bfm` with credits ignored, takes TREADY from
+`mzd_axis_sink_bfm`, and compares the output beats with a monitor of its own.
 
 ## Release 1.0
 
@@ -637,9 +656,10 @@ yet built or a weakness that a test or a reading found.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
 - No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy.
 - The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
-- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The accuracy of the bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
+- The accuracy of the LDPC bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
+- `unit:ldpc_random` fails and is listed in `dv/known_failures.txt`. A descriptor with Z 0 or Z 1 gets its status packet with DESC and nothing else, as specified, but the assertion `a_quotient_fits` of the k0 unit of the LDPC output unit fails when that status passes (seed 21 of the ZMAX 32 build, packet 11). Every output beat of the run still equals the model.
 - The LDPC registers ignore the write strobes and address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
-- The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
+- The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The expectations of `unit:ldpc_random` and of the model's packet functions were written later from the documents and the ports of `mzd_ldpc_top`. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
 - The worked example of the reference document ("Iterative Reconfigurable Tree Search Detection of MIMO Systems", section 4, example 1) does not reproduce its own MMSE outputs from H and y as printed. Inverting the signs of Re H(3,1) and Re y(4) reproduces all four outputs and the order 3, 1, 2, 4, which `unit:order` and `top:worked_example` check. The case with the printed figures, `unit:order/run-printed`, fails and is listed in `dv/known_failures.txt`.
