@@ -32,8 +32,9 @@ READY_PCT = (30, 60, 90, 100)
 GAP_PCT = (0, 20, 50)
 ERROR_KINDS = ("desc", "short", "long_extra", "long_victim")
 ERROR_SHARE = 0.15
-FIELD_BREAKS = ("z", "z_set", "layers_low", "layers_high", "fillers", "ncb_low", "ncb_high", "e",
-                "iterations")
+TINY_SHARE = 0.08
+FIELD_BREAKS = ("z_zero", "z_one", "z_above", "z_set", "layers_low", "layers_high", "fillers",
+                "ncb_low", "ncb_high", "e", "iterations")
 
 
 def pick(rng, choices):
@@ -72,6 +73,11 @@ def random_fields(rng, sizes, tag, big=False, e_limit=E_SMALL):
     layers = pick(rng, [4, rows, int(rng.integers(4, rows + 1))])
     fillers = 0 if rng.random() < 0.4 else int(rng.integers(1, (kb - 2) * z))
     ncb = n if rng.random() < 0.5 else int(rng.integers((kb - 2) * z, n + 1))
+
+    # a few buffers of fewer than 32 non-filler positions, so one beat wraps
+    if rng.random() < TINY_SHARE:
+        ncb = (kb - 2) * z + int(rng.integers(4))
+        fillers = max(0, (kb - 2) * z - int(rng.integers(1, 32)))
     return {"tag": tag, "bg2": graph - 1, "harq_in": int(rng.random() < 0.3),
             "harq_out": int(rng.random() < 0.3), "soft_out": int(rng.random() < 0.3),
             "early": int(rng.random() < 0.5), "crc": int(rng.integers(4)),
@@ -135,17 +141,19 @@ def stimulus(rng, fields):
 # Packets
 # =============================================================================
 
-def break_field(rng, fields, zmax):
+def break_field(rng, fields, zmax, what):
     """A copy of the descriptor with one field outside its rule."""
     bad = dict(fields)
     graph = 2 if fields["bg2"] else 1
     kb, rows = model.GRAPH[graph]["kb"], model.GRAPH[graph]["rows"]
     z = fields["z"]
     n = (model.GRAPH[graph]["cols"] - 2) * z
-    what = pick(rng, FIELD_BREAKS)
-    if what == "z":
-        above = [v for v in model.lifting_sizes() if v > zmax]
-        bad["z"] = pick(rng, above + [0, 1, 385, 511]) if above else pick(rng, [0, 1, 385, 511])
+    if what == "z_zero":
+        bad["z"] = 0
+    elif what == "z_one":
+        bad["z"] = 1
+    elif what == "z_above":
+        bad["z"] = pick(rng, [v for v in model.lifting_sizes() if v > zmax] + [385, 511])
     elif what == "z_set":
         bad["z"] = pick(rng, [v for v in range(2, zmax + 1) if v not in model.lifting_sizes(zmax)])
     elif what == "layers_low":
@@ -190,12 +198,14 @@ def write_case(out, packets):
 
 def random_packets(rng, zmax, count, big_count):
     sizes = list(model.lifting_sizes(zmax))
-    big_slots = set(rng.choice(np.arange(count), size=big_count, replace=False).tolist()) \
-        if big_count else set()
+    # every descriptor rule is broken at least once, at slots of their own
+    slots = rng.choice(np.arange(count), size=big_count + len(FIELD_BREAKS), replace=False).tolist()
+    big_slots = set(slots[:big_count])
+    forced_breaks = dict(zip(slots[big_count:], FIELD_BREAKS))
     offset, cap = OFFSET_RESET, model.ITER_MAX
     packets = []
     victim_next = False
-    while len(packets) < count:
+    while len(packets) < count or victim_next:
         tag = int(rng.integers(1 << 16))
         if rng.random() < 0.08:
             offset = int(rng.integers(8))
@@ -212,12 +222,15 @@ def random_packets(rng, zmax, count, big_count):
             victim_next = False
             continue
         kind = pick(rng, ERROR_KINDS) if (rng.random() < ERROR_SHARE and not big) else "good"
+        what = pick(rng, FIELD_BREAKS)
+        if len(packets) in forced_breaks:
+            kind, what = "desc", forced_breaks[len(packets)]
         if kind == "good":
             outputs, status = model.block_packets(fields, llrs, stored, offset, cap)
             failed, run = summary(fields, status)
             packets.append((kind, offset, cap, gap, ready, inputs, outputs, 1, failed, run))
         elif kind == "desc":
-            bad = break_field(rng, fields, zmax)
+            bad = break_field(rng, fields, zmax, what)
             extra = int(rng.integers(6))
             beats = [model.descriptor_word(bad)] + [int(v) for v in rng.integers(0, 1 << 62, extra)]
             inputs = [(int(i == len(beats) - 1), d) for i, d in enumerate(beats)]
@@ -237,8 +250,6 @@ def random_packets(rng, zmax, count, big_count):
                 victim_next = True
             packets.append((kind, offset, cap, gap, ready, inputs,
                             model.error_packet(tag, length=1), 2, 0, 0))
-    if victim_next:
-        packets.pop()
     return packets
 
 

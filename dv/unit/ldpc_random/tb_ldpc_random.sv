@@ -14,6 +14,8 @@ module tb_ldpc_random;
   localparam longint IdleLimit = 200_000;
   localparam int unsigned SettleCycles = 100;
   localparam int unsigned ThroughputSkip = 3;
+  localparam int unsigned StallMax = 4000;
+  localparam int unsigned StallGapMax = 20000;
   localparam int unsigned ThroughputIterations = 8;
   localparam real ThroughputTarget = 6.0;
 
@@ -99,6 +101,9 @@ module tb_ldpc_random;
 
   // The sink only drives TREADY here. Its records keep three beats of a
   // detector packet, so every beat is compared by the monitor below.
+  mzd_ldpc_axis_out_rsp_t sink_rsp;
+  logic                   out_stall = 1'b0;
+
   mzd_axis_sink_bfm #(
       .req_t  (mzd_ldpc_axis_out_req_t),
       .rsp_t  (mzd_ldpc_axis_out_rsp_t),
@@ -107,10 +112,13 @@ module tb_ldpc_random;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .req_i        (out_req),
-      .rsp_o        (out_rsp),
+      .rsp_o        (sink_rsp),
       .dcredit_req_o(sink_credit_req),
       .dcredit_rsp_i('0)
   );
+
+  // long output stalls on top of the sink's random TREADY
+  assign out_rsp.tready = sink_rsp.tready && !out_stall;
 
   mzd_axil_bfm #(
       .req_t(mzd_ldpc_axil_req_t),
@@ -339,6 +347,16 @@ module tb_ldpc_random;
     wait_input_drained();
   endtask
 
+  // Output stalls of up to StallMax cycles while the input keeps sending
+  task automatic stall_output();
+    forever begin
+      repeat ($urandom_range(StallGapMax, StallGapMax / 4)) @(posedge clk);
+      out_stall <= 1'b1;
+      repeat ($urandom_range(StallMax, 100)) @(posedge clk);
+      out_stall <= 1'b0;
+    end
+  endtask
+
   // ===========================================================================
   // Throughput figure
   // ===========================================================================
@@ -406,11 +424,19 @@ module tb_ldpc_random;
 
     reg_expect(AxilAddrW'(RegBuild), ZMax, "BUILD");
     reg_write(AxilAddrW'(RegCtrl), CtrlEnable);
-    if (throughput) send_back_to_back();
-    else send_random();
+    if (throughput) begin
+      send_back_to_back();
+    end else begin
+      fork
+        stall_output();
+      join_none
+      send_random();
+    end
 
     while (expected.size() != 0 && cycle - last_activity < IdleLimit) @(posedge clk);
     u_sink.ready_pct = 100;
+    disable fork;
+    out_stall <= 1'b0;
     repeat (SettleCycles) @(posedge clk);
     if (expected.size() != 0) begin
       fail($sformatf(
