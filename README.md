@@ -604,7 +604,7 @@ they measured.
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
 | Top level | 24 packets per build with every error, register changes, counters and interrupt | every output beat and register equal | equal | `make test-unit-ldpc_top` |
-| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about 15 % malformed | every output beat (TDATA, TDEST, TLAST) and the counters equal, except an assertion on Z 0 (Known Issues) | equal | `make test-unit-ldpc_random` |
+| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about a fifth malformed or lost behind a missing TLAST, every descriptor rule broken, output stalls of up to 4,000 cycles | every output beat (TDATA, TDEST, TLAST) and the counters equal, but an assertion fails on Z 0 and Z 1 (Known Issues) | equal, no assertion | `make test-unit-ldpc_random` |
 | Input LLRs per cycle at the input port | Z 384, 8 iterations, no early termination, seven blocks back to back from an idle decoder, descriptor of the fourth to that of the seventh, BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.29 (3,477 cycles per block, 434.6 per iteration) and 7.85 (2,446, 305.8) | at least 6 | `make test-unit-ldpc_random` |
 | Input LLRs per cycle at the input port | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 7.29 (3,477, 434.6) and 7.73 (2,483, 310.4) | at least 6 | `make test-unit-ldpc_random` |
 
@@ -620,10 +620,10 @@ later intervals settle at 3,477 cycles, as without options.
 The random test runs each build to its end with the design's assertions
 counted rather than fatal, and fails if a run printed a FAIL line or an
 assertion failed. Its case writer checks every CRC it attaches against the
-model's CRC. On the shared machine under load, the whole target took 301 s:
-about 230 s for the ZMAX 384 build at -O1, 6.5 s and 5.0 s for the two ZMAX 32
-runs, 25.0 s for the ZMAX 384 run (153,772 cycles) and 16.2 s for the
-throughput run (91,452 cycles). The shared AXI4-Stream models of `dv/tb` serve
+model's CRC. On the shared machine under load, the whole target took 326 s,
+about 230 s of it for the ZMAX 384 build at -O1. The two ZMAX 32 runs took
+6.9 s and 7.8 s (122,682 and 142,079 cycles), the ZMAX 384 run 21.1 s
+(117,606 cycles) and the throughput run 14.9 s (91,455 cycles). The shared AXI4-Stream models of `dv/tb` serve
 the detector's credit ports, so the test drives the input through
 `mzd_axis_src_bfm` with credits ignored, takes TREADY from
 `mzd_axis_sink_bfm`, and compares the output beats with a monitor of its own.
@@ -657,7 +657,7 @@ yet built or a weakness that a test or a reading found.
 - No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy.
 - The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
 - The accuracy of the LDPC bit-true model against floating point and the closed loop with the detector are not run, and `doc/design_review.rst` does not yet hold the decoder's review rows.
-- `unit:ldpc_random` fails and is listed in `dv/known_failures.txt`. A descriptor with Z 0 or Z 1 gets its status packet with DESC and nothing else, as specified, but the assertion `a_quotient_fits` of the k0 unit of the LDPC output unit fails when that status passes (seed 21 of the ZMAX 32 build, packet 11). Every output beat of the run still equals the model.
+- `unit:ldpc_random` fails and is listed in `dv/known_failures.txt`. A descriptor with Z 0 or Z 1 gets its status packet with DESC and nothing else, as specified, but the assertion `a_quotient_fits` of the k0 unit of the LDPC output unit fails when that status passes. Every seed sends both, and every output beat and counter still equals the model.
 - The LDPC registers ignore the write strobes and address bits 1:0, a stored HARQ value of -128 is taken as -127, and CRC_OK is 0 for a block without a CRC type.
 - The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The expectations of `unit:ldpc_random` and of the model's packet functions were written later from the documents and the ports of `mzd_ldpc_top`. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
