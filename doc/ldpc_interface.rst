@@ -153,7 +153,7 @@ Offset   Name         Access  Reset     Fields
 0x004    BUILD        RO      ZMAX      8:0 ZMAX
 0x008    CTRL         RW      0         0 ENABLE
 0x00C    OFFSET       RW      2         2:0 min-sum offset in steps of 0.25
-0x010    ITER_CAP     RW      31        4:0 largest iteration count; 0 is refused
+0x010    ITER_CAP     RW      31        4:0 largest iteration count, 1 to 31
 0x014    STATUS       RW1C    0         0 DESC, 1 LENGTH, 2 BLOCK (a status beat was sent)
 0x018    IRQ_ENABLE   RW      0         2:0 as STATUS
 0x020    BLOCKS       RO      0         blocks returned without an error
@@ -163,8 +163,9 @@ Offset   Name         Access  Reset     Fields
 0x02C    DISCARDED    RO      0         packets returned with DESC or LENGTH
 =======  ===========  ======  ========  ===================================================
 
-A STATUS bit that is set in the cycle of its clear stays set. The counters
-wrap at 2^32. ``irq_o`` is the OR of STATUS and IRQ_ENABLE.
+A write of 0 to ITER_CAP returns SLVERR and changes nothing. A STATUS bit
+that is set in the cycle of its clear stays set. The counters wrap at 2^32.
+``irq_o`` is high while any STATUS bit is set whose IRQ_ENABLE bit is set.
 
 7. Flow Control and Reset
 =========================
