@@ -16,6 +16,8 @@ module tb_ldpc_random;
   localparam int unsigned ThroughputSkip = 3;
   localparam int unsigned StallMax = 4000;
   localparam int unsigned StallGapMax = 20000;
+  localparam int unsigned DisablePct = 3;
+  localparam int unsigned DisableCycles = 60;
   localparam int unsigned ThroughputIterations = 8;
   localparam real ThroughputTarget = 6.0;
 
@@ -203,6 +205,7 @@ module tb_ldpc_random;
   // ===========================================================================
 
   int unsigned out_seen = 0;
+  int unsigned disabled_holds = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -325,9 +328,29 @@ module tb_ldpc_random;
       end
       u_src.gap_pct = packets[index].gap_pct;
       u_sink.ready_pct = packets[index].ready_pct;
-      push_packet(index, beat);
+
+      // A lost packet's beats are not descriptors, so it is never held this way.
+      if (packets[index].kind != "victim" && $urandom_range(99) < DisablePct) begin
+        hold_disabled(index, beat);
+      end else begin
+        push_packet(index, beat);
+      end
     end
     wait_input_drained();
+  endtask
+
+  // CTRL.ENABLE clear: the descriptor waits until the block is enabled again
+  task automatic hold_disabled(int unsigned index, ref int unsigned beat);
+    reg_write(AxilAddrW'(RegCtrl), 0);
+    disabled_holds++;
+    push_packet(index, beat);
+    repeat (DisableCycles) begin
+      @(posedge clk);
+      if (in_req.tvalid && in_rsp.tready) begin
+        fail($sformatf("packet %0d: a beat taken while CTRL.ENABLE is clear", index));
+      end
+    end
+    reg_write(AxilAddrW'(RegCtrl), CtrlEnable);
   endtask
 
   // Each group of like blocks starts on an idle decoder, so its steady state
@@ -411,6 +434,7 @@ module tb_ldpc_random;
     automatic int unsigned iterations = 0;
     automatic int unsigned discarded = 0;
     automatic int unsigned status = 0;
+    logic [1:0] resp;
     rst_n = 1'b0;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "FAIL no +CASE_DIR");
     throughput = $test$plusargs("THROUGHPUT");
@@ -423,6 +447,10 @@ module tb_ldpc_random;
     rst_n = 1'b1;
 
     reg_expect(AxilAddrW'(RegBuild), ZMax, "BUILD");
+    u_axil.write(AxilAddrW'(RegIterCap), 0, resp);
+    if (resp != AxiRespSlverr) fail($sformatf("ITER_CAP write of 0: response %0d", resp));
+    reg_expect(AxilAddrW'(RegIterCap), IterCapReset, "ITER_CAP after a write of 0");
+    reg_write(AxilAddrW'(RegIrqEnable), StatusAll);
     reg_write(AxilAddrW'(RegCtrl), CtrlEnable);
     if (throughput) begin
       send_back_to_back();
@@ -465,11 +493,18 @@ module tb_ldpc_random;
     reg_expect(AxilAddrW'(RegIterations), iterations, "ITERATIONS");
     reg_expect(AxilAddrW'(RegDiscarded), discarded, "DISCARDED");
     reg_expect(AxilAddrW'(RegStatus), status, "STATUS");
+    @(negedge clk);
+    if (!irq) fail("no interrupt with every STATUS bit enabled");
+    reg_write(AxilAddrW'(RegStatus), status);
+    reg_expect(AxilAddrW'(RegStatus), 0, "STATUS after clearing");
+    @(negedge clk);
+    if (irq) fail("interrupt after STATUS was cleared");
     if (u_sink.errors != 0 || u_src.errors != 0) fail("bus model errors");
 
     if (throughput) report_throughput();
-    $display("packets %0d, blocks %0d, failed %0d, discarded %0d, output beats %0d, cycles %0d",
-             packets.size(), blocks, failed, discarded, out_seen, cycle);
+    $display(
+        "packets %0d, blocks %0d, failed %0d, discarded %0d, output beats %0d, cycles %0d, held disabled %0d",
+        packets.size(), blocks, failed, discarded, out_seen, cycle, disabled_holds);
     if (failures == 0) $display("PASS %0d packets", packets.size());
     $finish;
   end
