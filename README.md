@@ -604,7 +604,7 @@ they measured.
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
 | Top level | 24 packets per build with every error, register changes, counters and interrupt | every output beat and register equal | equal | `make test-unit-ldpc_top` |
-| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about a fifth malformed or lost behind a missing TLAST, every descriptor rule broken, output stalls of up to 4,000 cycles | every output beat (TDATA, TDEST, TLAST) and the counters equal, but an assertion fails on Z 0 and Z 1 (Known Issues) | equal, no assertion | `make test-unit-ldpc_random` |
+| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about a fifth malformed or lost behind a missing TLAST, every descriptor rule broken, output stalls of up to 4,000 cycles, CTRL.ENABLE cleared before about 3 % of the descriptors | every output beat (TDATA, TDEST, TLAST), the counters, STATUS and the interrupt equal, but an assertion fails on Z 0 and Z 1 (Known Issues) | equal, no assertion | `make test-unit-ldpc_random` |
 | Input LLRs per cycle at the input port | Z 384, 8 iterations, no early termination, seven blocks back to back from an idle decoder, descriptor of the fourth to that of the seventh, BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.29 (3,477 cycles per block, 434.6 per iteration) and 7.85 (2,446, 305.8) | at least 6 | `make test-unit-ldpc_random` |
 | Input LLRs per cycle at the input port | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 7.29 (3,477, 434.6) and 7.73 (2,483, 310.4) | at least 6 | `make test-unit-ldpc_random` |
 
@@ -620,10 +620,10 @@ later intervals settle at 3,477 cycles, as without options.
 The random test runs each build to its end with the design's assertions
 counted rather than fatal, and fails if a run printed a FAIL line or an
 assertion failed. Its case writer checks every CRC it attaches against the
-model's CRC. On the shared machine under load, the whole target took 326 s,
+model's CRC. On the shared machine under load, the whole target took 279 s,
 about 230 s of it for the ZMAX 384 build at -O1. The two ZMAX 32 runs took
-6.9 s and 7.8 s (122,682 and 142,079 cycles), the ZMAX 384 run 21.1 s
-(117,606 cycles) and the throughput run 14.9 s (91,455 cycles). The shared AXI4-Stream models of `dv/tb` serve
+6.4 s and 7.6 s (117,512 and 140,525 cycles), the ZMAX 384 run 20.1 s
+(115,969 cycles) and the throughput run 15.2 s (91,483 cycles). The shared AXI4-Stream models of `dv/tb` serve
 the detector's credit ports, so the test drives the input through
 `mzd_axis_src_bfm` with credits ignored, takes TREADY from
 `mzd_axis_sink_bfm`, and compares the output beats with a monitor of its own.
