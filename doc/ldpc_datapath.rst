@@ -81,7 +81,8 @@ from the stored buffer of the packet (HARQ_IN) or from zero. Channel LLRs are
 added in order of k, with symmetric saturation to +-127 after every addition,
 so that repeated positions and earlier transmissions combine in a fixed
 order. APP then starts from CH, with the punctured columns at 0 and the
-fillers at +511.
+fillers at +511. With Ncb below N, the codeword bits from Ncb + 2Z on are
+not held in the buffer and also start at 0.
 
 1.6 CRC
 -------
@@ -90,13 +91,13 @@ The CRC of the descriptor's type is computed over the K' = K - F hard bits,
 first bit as the highest power, from a zero state. A block whose last bits
 are a correct CRC leaves a zero remainder.
 
-==========  ==========================  ======
+==========  ============================  ======
 Type        Polynomial (top bit implied)  Bits
-==========  ==========================  ======
-CRC24A      0x864CFB                    24
-CRC24B      0x800063                    24
-CRC16       0x1021                      16
-==========  ==========================  ======
+==========  ============================  ======
+CRC24A      0x864CFB                      24
+CRC24B      0x800063                      24
+CRC16       0x1021                        16
+==========  ============================  ======
 
 2. Number Formats
 =================

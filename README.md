@@ -588,6 +588,7 @@ The decoder provides the following. Each item names the tests that exercise it.
 - Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, reset in mid-block, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
 - Register writes that honour WSTRB per byte and ignore address bits 1:0, as the detector's registers do (`unit:ldpc_top`).
 - Block errors on BPSK over AWGN within 1.1 times those of a floating-point layered offset min-sum decoder (`dv/model/ldpc_float.py`), for both graphs at a low and a high rate, and 1,200 noisy blocks through the ZMAX 32 build equal to the bit-true model (`unit:ldpc_accuracy`, "LDPC Decoder: Datapath" section 6).
+- Random packets at the top level over both base graphs, every lifting set, every rv, Ncb = N and below N, repetition, fillers, HARQ_IN, HARQ_OUT, SOFT_OUT, every CRC type, 1 to 31 iterations and early termination on and off, with the errors of the interface document interleaved, offset and iteration cap changed between packets, and random gaps and back-pressure on both streams (`unit:ldpc_random`).
 - The edge table is generated from the standard's tables by `rtl/ldpc/mzd_ldpc_bg_rom_gen.py`, whose cycle model orders the columns of each layer.
 
 The model (`dv/model/ldpc_model.py`) is bit-true and takes its base graphs
@@ -617,6 +618,9 @@ which runs the ZMAX 32 build only. The table lists what they measured.
 | Block errors, bit-true / float, BG2 Z 32 m 4 E 384 (rate 5/6) | the same at 2.5 / 2.9 / 3.3 dB, 600 / 1,200 / 5,000 blocks | 228/230, 165/161, 167/161 | the same | `make test-unit-ldpc_accuracy` |
 | Block errors of the RTL, float / bit-true / RTL | ZMAX 32 build, the first 300 blocks of each middle point above (BG1 low, BG1 high, BG2 low, BG2 high), back to back | 40/37/37, 53/52/52, 46/45/45, 34/34/34, every status and hard-bit beat equal to the bit-true model | RTL equal to the bit-true model | `make test-unit-ldpc_accuracy` |
 | Block errors, bit-true / float, channel LLRs at natural scale | the same blocks with a gain of 1 and OFFSET 2, the twelve points in the order above | 214/208, 211/181, 185/165, 265/266, 235/230, 157/158, 272/241, 228/210, 234/200, 234/230, 164/161, 170/161 | none, printed and not checked | `make ldpc-accuracy-gain1` |
+| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about a fifth malformed or lost behind a missing TLAST, every descriptor rule broken, output stalls of up to 4,000 cycles, CTRL.ENABLE cleared before about 3 % of the descriptors | every output beat (TDATA, TDEST, TLAST), the counters, STATUS and the interrupt equal, but an assertion fails on Z 0 and Z 1 (Known Issues) | equal, no assertion | `make test-unit-ldpc_random` |
+| Input LLRs per cycle at the input port | Z 384, 8 iterations, no early termination, seven blocks back to back from an idle decoder, descriptor of the fourth to that of the seventh, BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.29 (3,477 cycles per block, 434.6 per iteration) and 7.85 (2,446, 305.8) | at least 6 | `make test-unit-ldpc_random` |
+| Input LLRs per cycle at the input port | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 7.29 (3,477, 434.6) and 7.73 (2,483, 310.4) | at least 6 | `make test-unit-ldpc_random` |
 
 The accuracy test decodes every block in both model decoders and, for
 the RTL blocks and a sample of the others, in the per-block model, as
@@ -630,10 +634,25 @@ Verilator build uses `-O1`, because at `-O0` it builds in 24 s but
 simulates for 213 s. The time of all the decoder's tests together on eight
 cores was not measured.
 
-The input rate is measured on `mzd_ldpc_decode`, below the input port, from
-the descriptor of the third block of a group to that of the fifth. With
-every option, BG1 is bound by the output and refill of the free bank (1,618
-output and 1,584 input beats) rather than by decoding.
+The input rate of `unit:ldpc_decode` is measured on `mzd_ldpc_decode`, below
+the input port, from the descriptor of the third block of a group to that of
+the fifth. With every option, BG1 is bound there by the output and refill of
+the free bank (1,618 output and 1,584 input beats) rather than by decoding.
+`unit:ldpc_random` measures at the input port of `mzd_ldpc_top`, with the
+input at full rate and the output always ready. The interval from the third
+to the fourth descriptor of BG1 with every option is 5,221 cycles, and the
+later intervals settle at 3,477 cycles, as without options.
+
+The random test runs each build to its end with the design's assertions
+counted rather than fatal, and fails if a run printed a FAIL line or an
+assertion failed. Its case writer checks every CRC it attaches against the
+model's CRC. On the shared machine under load, the whole target took 279 s,
+about 230 s of it for the ZMAX 384 build at -O1. The two ZMAX 32 runs took
+6.4 s and 7.6 s (117,512 and 140,525 cycles), the ZMAX 384 run 20.1 s
+(115,969 cycles) and the throughput run 15.2 s (91,483 cycles). The shared AXI4-Stream models of `dv/tb` serve
+the detector's credit ports, so the test drives the input through
+`mzd_axis_src_bfm` with credits ignored, takes TREADY from
+`mzd_axis_sink_bfm`, and compares the output beats with a monitor of its own.
 
 ## Detection-Decoding Loop
 
@@ -685,12 +704,12 @@ yet built or a weakness that a test or a reading found.
 - The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
-- The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted.
 - The LDPC decoder takes a stored HARQ value of -128 as -127, and its CRC_OK is 0 for a block without a CRC type.
 - The LDPC accuracy target is met only with channel LLRs scaled by 2 before the 8-bit input format (OFFSET 4). At their natural scale (`make ldpc-accuracy-gain1`, OFFSET 2) the bit-true model has 1.166, 1.121, 1.129 and 1.170 times the floating-point block errors at four of the six low-rate points. A floating-point decoder fed with the same quantized LLRs makes as many errors as the bit-true model, so the loss comes from the input step of 1/4 LLR and not from the widths inside the decoder. The gain that a source of LLRs, such as the detector, must apply is not specified in `doc/ldpc_interface.rst`.
 - The LDPC accuracy ratios rest on 155 to 272 block errors per point, so their statistical spread is a few percent. The largest, 1.085 at BG2 rate 1/5 and -5.7 dB, is close to the 1.1 limit, and other seeds could put a point above it.
 - The LDPC accuracy test runs the RTL on 300 blocks of each middle point, not on the whole point, because every RTL block is also decoded by the per-block model, at about 0.1 s per block. Those blocks have no input gaps, no output back-pressure, no fillers, no CRC and one rv.
-- The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
+- `unit:ldpc_random` fails and is listed in `dv/known_failures.txt`. A descriptor with Z 0 or Z 1 gets its status packet with DESC and nothing else, as specified, but the assertion `a_quotient_fits` of the k0 unit of the LDPC output unit fails when that status passes. Every seed sends both, and every output beat and counter still equals the model.
+- The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The expectations of `unit:ldpc_random` and of the model's packet functions were written later from the documents and the ports of `mzd_ldpc_top`. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
 - The loop test (`make test-system-loop`) was timed only on the shared machine, where it took 5 min 13 s with 1.6 of its two cores used and 7 min 53 s with 1.1, about 510 s of processor time each. The second run misses the aim of about six minutes on two cores, and `make test` grows by this time. The ZMAX 32 decoder (`make test-system-loop ZMAX=32`) gives the same figures in 3 min 48 s (303 s). Under `COVERAGE=1` the loop test instruments the detector only, because the instrumented ZMAX 384 decoder takes over a quarter of an hour to build, and it took 9 min 21 s (642 s) with 1.1 cores used.
