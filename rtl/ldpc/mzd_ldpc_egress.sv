@@ -186,10 +186,11 @@ module mzd_ldpc_egress
   end
 
   // k0 is ready long before the soft LLRs, after the CRC and hard bit passes
+  // A descriptor outside its rules can carry Z 0, so k0 is not started for it
   mzd_ldpc_k0 u_k0 (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (state_q == StIdle && start_i),
+      .start_i     (state_q == StIdle && start_i && !desc_error_i),
       .bg2_i       (desc_i.bg2),
       .rv_i        (desc_i.rv),
       .ncb_i       (desc_i.ncb),

@@ -618,7 +618,7 @@ which runs the ZMAX 32 build only. The table lists what they measured.
 | Block errors, bit-true / float, BG2 Z 32 m 4 E 384 (rate 5/6) | the same at 2.5 / 2.9 / 3.3 dB, 600 / 1,200 / 5,000 blocks | 228/230, 165/161, 167/161 | the same | `make test-unit-ldpc_accuracy` |
 | Block errors of the RTL, float / bit-true / RTL | ZMAX 32 build, the first 300 blocks of each middle point above (BG1 low, BG1 high, BG2 low, BG2 high), back to back | 40/37/37, 53/52/52, 46/45/45, 34/34/34, every status and hard-bit beat equal to the bit-true model | RTL equal to the bit-true model | `make test-unit-ldpc_accuracy` |
 | Block errors, bit-true / float, channel LLRs at natural scale | the same blocks with a gain of 1 and OFFSET 2, the twelve points in the order above | 214/208, 211/181, 185/165, 265/266, 235/230, 157/158, 272/241, 228/210, 234/200, 234/230, 164/161, 170/161 | none, printed and not checked | `make ldpc-accuracy-gain1` |
-| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about a fifth malformed or lost behind a missing TLAST, every descriptor rule broken, output stalls of up to 4,000 cycles, CTRL.ENABLE cleared before about 3 % of the descriptors | every output beat (TDATA, TDEST, TLAST), the counters, STATUS and the interrupt equal, but an assertion fails on Z 0 and Z 1 (Known Issues) | equal, no assertion | `make test-unit-ldpc_random` |
+| Random top level | 200 packets per seed: seeds 21 and 22 in the ZMAX 32 build at Z 16 and below, seed 23 in the ZMAX 384 build with 4 packets above Z 32, about a fifth malformed or lost behind a missing TLAST, every descriptor rule broken, output stalls of up to 4,000 cycles, CTRL.ENABLE cleared before about 3 % of the descriptors | every output beat (TDATA, TDEST, TLAST), the counters, STATUS and the interrupt equal, no assertion failed | equal, no assertion | `make test-unit-ldpc_random` |
 | Input LLRs per cycle at the input port | Z 384, 8 iterations, no early termination, seven blocks back to back from an idle decoder, descriptor of the fourth to that of the seventh, BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.29 (3,477 cycles per block, 434.6 per iteration) and 7.85 (2,446, 305.8) | at least 6 | `make test-unit-ldpc_random` |
 | Input LLRs per cycle at the input port | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 7.29 (3,477, 434.6) and 7.73 (2,483, 310.4) | at least 6 | `make test-unit-ldpc_random` |
 
@@ -708,7 +708,6 @@ yet built or a weakness that a test or a reading found.
 - The LDPC accuracy target is met only with channel LLRs scaled by 2 before the 8-bit input format (OFFSET 4). At their natural scale (`make ldpc-accuracy-gain1`, OFFSET 2) the bit-true model has 1.166, 1.121, 1.129 and 1.170 times the floating-point block errors at four of the six low-rate points. A floating-point decoder fed with the same quantized LLRs makes as many errors as the bit-true model, so the loss comes from the input step of 1/4 LLR and not from the widths inside the decoder. The gain that a source of LLRs, such as the detector, must apply is not specified in `doc/ldpc_interface.rst`.
 - The LDPC accuracy ratios rest on 155 to 272 block errors per point, so their statistical spread is a few percent. The largest, 1.085 at BG2 rate 1/5 and -5.7 dB, is close to the 1.1 limit, and other seeds could put a point above it.
 - The LDPC accuracy test runs the RTL on 300 blocks of each middle point, not on the whole point, because every RTL block is also decoded by the per-block model, at about 0.1 s per block. Those blocks have no input gaps, no output back-pressure, no fillers, no CRC and one rv.
-- `unit:ldpc_random` fails and is listed in `dv/known_failures.txt`. A descriptor with Z 0 or Z 1 gets its status packet with DESC and nothing else, as specified, but the assertion `a_quotient_fits` of the k0 unit of the LDPC output unit fails when that status passes. Every seed sends both, and every output beat and counter still equals the model.
 - The model and the testbenches of the LDPC decoder were written from `doc/ldpc_datapath.rst` and `doc/ldpc_interface.rst` together with its RTL, not independently of it. The expectations of `unit:ldpc_random` and of the model's packet functions were written later from the documents and the ports of `mzd_ldpc_top`. The base graphs, the encoder and the CRCs of the stimulus come from py3gpp, so the ROM and the CRC check are checked against code that shares nothing with them.
 - With 384 lanes the coverage build of an LDPC test takes longer than a quarter of an hour, so the LDPC coverage data comes from the ZMAX 32 builds only, and the ZMAX 384 builds run without instrumentation.
 
