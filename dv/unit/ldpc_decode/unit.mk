@@ -9,6 +9,7 @@ JOBS   ?= $(shell nproc)
 
 DECODE_RTL := $(shell grep -v '^\#' rtl/mzd_ldpc.f)
 DECODE_TB  := dv/unit/ldpc_decode/tb_ldpc_decode.sv
+DECODE_SVA := dv/formal/ldpc_banks/mzd_ldpc_banks_sva.sv
 CASE_GEN   := dv/unit/ldpc_decode/gen_decode_cases.py dv/model/ldpc_model.py
 
 # Coverage comes from the ZMAX 32 build, as for the core
@@ -29,8 +30,8 @@ run-384: $(BUILD)/z384/Vtb_ldpc_decode $(BUILD)/cases384/blocks.txt
 $(BUILD)/cases%/blocks.txt: $(CASE_GEN)
 	$(PYTHON) dv/unit/ldpc_decode/gen_decode_cases.py --zmax $* --out $(BUILD)/cases$*
 
-$(BUILD)/z%/Vtb_ldpc_decode: $(DECODE_RTL) $(DECODE_TB)
+$(BUILD)/z%/Vtb_ldpc_decode: $(DECODE_RTL) $(DECODE_TB) $(DECODE_SVA)
 	mkdir -p $(@D)
 	verilator $(VFLAGS) +define+LDPC_ZMAX=$* $(if $(filter 32,$*),$(COVERAGE_FLAGS)) \
-	    --top-module tb_ldpc_decode -Mdir $(@D) -f rtl/mzd_ldpc.f $(DECODE_TB) > $(@D)/build.log 2>&1 \
+	    --top-module tb_ldpc_decode -Mdir $(@D) -f rtl/mzd_ldpc.f $(DECODE_TB) $(DECODE_SVA) > $(@D)/build.log 2>&1 \
 	    || (cat $(@D)/build.log; exit 1)
