@@ -18,6 +18,7 @@ CORE_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
             rtl/ldpc/mzd_ldpc_seq.sv \
             rtl/ldpc/mzd_ldpc_core.sv
 CORE_TB  := dv/unit/ldpc_core/tb_ldpc_core.sv
+CORE_SVA := dv/formal/ldpc_core/mzd_ldpc_core_sva.sv
 CASE_GEN := dv/unit/ldpc_core/gen_core_cases.py dv/model/ldpc_model.py rtl/ldpc/mzd_ldpc_bg_rom.sv
 
 # The lanes make the C++ large and the runs are short, so it builds at -O0.
@@ -43,15 +44,15 @@ run-shift: $(BUILD)/shift/Vtb_ldpc_shift
 $(BUILD)/cases%/blocks.txt: $(CASE_GEN)
 	$(PYTHON) dv/unit/ldpc_core/gen_core_cases.py --zmax $* --out $(BUILD)/cases$*
 
-$(BUILD)/core384/Vtb_ldpc_core: $(CORE_RTL) $(CORE_TB)
+$(BUILD)/core384/Vtb_ldpc_core: $(CORE_RTL) $(CORE_TB) $(CORE_SVA)
 	mkdir -p $(@D)
 	verilator $(VFLAGS) +define+LDPC_ZMAX=384 --top-module tb_ldpc_core -Mdir $(@D) $(CORE_RTL) \
-	    $(CORE_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	    $(CORE_TB) $(CORE_SVA) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
-$(BUILD)/core32/Vtb_ldpc_core: $(CORE_RTL) $(CORE_TB)
+$(BUILD)/core32/Vtb_ldpc_core: $(CORE_RTL) $(CORE_TB) $(CORE_SVA)
 	mkdir -p $(@D)
 	verilator $(VFLAGS) +define+LDPC_ZMAX=32 $(COVERAGE_FLAGS) --top-module tb_ldpc_core -Mdir $(@D) \
-	    $(CORE_RTL) $(CORE_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	    $(CORE_RTL) $(CORE_TB) $(CORE_SVA) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 SHIFT_RTL := rtl/ldpc/mzd_ldpc_shift.sv rtl/ldpc/mzd_ldpc_rotate.sv
 SHIFT_TB  := dv/unit/ldpc_core/tb_ldpc_shift.sv
