@@ -97,7 +97,8 @@ FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/prove ingress/cover ingress/
                 sched_slots/prove sched_slots/cover sched_links/prove sched_links/cover \
                 progress/prove_c2 progress/prove_c3 progress/prove_c2_e2 progress/prove_c3_e2 \
                 progress/cover_c3 ldpc_banks/prove ldpc_banks/cover \
-                ldpc_core/bmc ldpc_core/bmc_short ldpc_core/bmc_slots ldpc_core/cover
+                ldpc_core/bmc ldpc_core/bmc_short ldpc_core/bmc_slots ldpc_core/cover \
+                ldpc_egress/prove ldpc_egress/cover
 
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_TASKS)

@@ -9,7 +9,9 @@ JOBS   ?= $(shell nproc)
 
 DECODE_RTL := $(shell grep -v '^\#' rtl/mzd_ldpc.f)
 DECODE_TB  := dv/unit/ldpc_decode/tb_ldpc_decode.sv
-DECODE_SVA := dv/formal/ldpc_banks/mzd_ldpc_banks_sva.sv
+DECODE_SVA := dv/formal/ldpc_banks/mzd_ldpc_banks_sva.sv \
+              dv/formal/ldpc_core/mzd_ldpc_core_sva.sv \
+              dv/formal/ldpc_egress/mzd_ldpc_egress_sva.sv
 CASE_GEN   := dv/unit/ldpc_decode/gen_decode_cases.py dv/model/ldpc_model.py
 
 # Coverage comes from the ZMAX 32 build, as for the core

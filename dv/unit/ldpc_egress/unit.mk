@@ -16,6 +16,7 @@ EGRESS_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
               rtl/ldpc/mzd_ldpc_k0.sv \
               rtl/ldpc/mzd_ldpc_egress.sv
 EGRESS_TB  := dv/unit/ldpc_egress/tb_ldpc_egress.sv
+EGRESS_SVA := dv/formal/ldpc_egress/mzd_ldpc_egress_sva.sv
 CASE_GEN   := dv/unit/ldpc_egress/gen_egress_cases.py dv/unit/ldpc_ratedm/gen_ratedm_cases.py \
               dv/model/ldpc_model.py
 
@@ -37,8 +38,8 @@ run-384: $(BUILD)/z384/Vtb_ldpc_egress $(BUILD)/cases384/blocks.txt
 $(BUILD)/cases%/blocks.txt: $(CASE_GEN)
 	$(PYTHON) dv/unit/ldpc_egress/gen_egress_cases.py --zmax $* --out $(BUILD)/cases$*
 
-$(BUILD)/z%/Vtb_ldpc_egress: $(EGRESS_RTL) $(EGRESS_TB)
+$(BUILD)/z%/Vtb_ldpc_egress: $(EGRESS_RTL) $(EGRESS_TB) $(EGRESS_SVA)
 	mkdir -p $(@D)
 	verilator $(VFLAGS) +define+LDPC_ZMAX=$* $(if $(filter 32,$*),$(COVERAGE_FLAGS)) \
-	    --top-module tb_ldpc_egress -Mdir $(@D) $(EGRESS_RTL) $(EGRESS_TB) > $(@D)/build.log 2>&1 \
+	    --top-module tb_ldpc_egress -Mdir $(@D) $(EGRESS_RTL) $(EGRESS_TB) $(EGRESS_SVA) > $(@D)/build.log 2>&1 \
 	    || (cat $(@D)/build.log; exit 1)
