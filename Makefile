@@ -98,7 +98,7 @@ FORMAL_TASKS := fifo/prove_d3 fifo/prove_d4 ingress/prove ingress/cover ingress/
                 progress/prove_c2 progress/prove_c3 progress/prove_c2_e2 progress/prove_c3_e2 \
                 progress/cover_c3 ldpc_banks/prove ldpc_banks/cover \
                 ldpc_core/bmc ldpc_core/bmc_short ldpc_core/bmc_slots ldpc_core/cover \
-                ldpc_egress/prove ldpc_egress/cover
+                ldpc_egress/prove ldpc_egress/cover ldpc_progress/bmc ldpc_progress/reach
 
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_TASKS)
