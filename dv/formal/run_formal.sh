@@ -3,9 +3,9 @@
 # run_formal.sh : run the SymbiYosys tasks, print the tally
 # =============================================================================
 # Each argument is <unit>/<task>, run from dv/formal/<unit>/<unit>.sby. A task
-# passes only on PASS. FAIL, UNKNOWN, ERROR, a time-out or a missing status
-# fails it, unless the task is listed in dv/known_failures.txt as
-# formal:<unit>/<task>.
+# passes only on PASS, or on FAIL for a task whose options say "expect fail".
+# Any other result, a time-out or a missing status fails it, unless the task
+# is listed in dv/known_failures.txt as formal:<unit>/<task>.
 set -uo pipefail
 build="$1"
 shift
@@ -18,6 +18,7 @@ run_task() {
   local dir="$build/${unit}_${task}"
   local start=$SECONDS
   timeout 900 sby -f -d "$dir" "dv/formal/$unit/$unit.sby" "$task" >"$dir.log" 2>&1
+  echo $? >"$dir.rc"
   echo $((SECONDS - start)) >"$dir.seconds"
 }
 export -f run_task
@@ -34,11 +35,24 @@ for id in "$@"; do
   dir="$build/${id%%/*}_${id#*/}"
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo MISSING)
   seconds=$(cat "$dir.seconds" 2>/dev/null || echo '?')
-  if [ "$status" = PASS ]; then
-    echo "PASS formal:$id (${seconds} s)"
+  # a bounded check prints its depth, since it proves nothing past it
+  kind=$(awk '/^\[options\]/ { inside = 1; next }
+              /^\[/ { inside = 0 }
+              inside && $1 == "mode" { mode = $2 }
+              inside && $1 == "depth" { depth = $2 }
+              inside && $1 == "expect" { expect = $2 }
+              END { if (mode == "bmc") printf "bmc, depth %s", (depth == "" ? 20 : depth); else printf "%s", mode
+                    if (expect == "fail") printf ", fails as expected" }' \
+         "$dir/config.sby" 2>/dev/null)
+  # sby returns 0 only on the result that the task expects, PASS unless it says otherwise
+  rc=$(cat "$dir.rc" 2>/dev/null || echo '?')
+  expected=PASS
+  case "$kind" in *"fails as expected"*) expected=FAIL ;; esac
+  if [ "$status" = "$expected" ] && [ "$rc" = 0 ]; then
+    echo "PASS formal:$id (${kind:-unknown}, ${seconds} s)"
     passed=$((passed + 1))
-  elif [ "$status" = FAIL ] && echo "$known" | grep -qx "formal:$id"; then
-    echo "KNOWN-FAIL formal:$id (listed in dv/known_failures.txt, see $dir.log)"
+  elif [ "$expected" = PASS ] && [ "$status" = FAIL ] && echo "$known" | grep -qx "formal:$id"; then
+    echo "KNOWN-FAIL formal:$id (${kind:-unknown}, ${seconds} s, listed in dv/known_failures.txt, see $dir.log)"
     known_failed=$((known_failed + 1))
   else
     echo "FAIL formal:$id ($status, see $dir.log)"
