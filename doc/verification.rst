@@ -973,3 +973,235 @@ that a change of the RTL inside a unit can break.
        ``storage_q``, ``read_ptr_q``, ``write_ptr_q`` and ``count_q`` of
        ``u_dut.u_out_fifo``
      - llr harness
+
+6. LDPC Decoder
+===============
+
+6.1 Harnesses
+-------------
+
+The decoder is proved in four harnesses at ZMAX 4, each under
+``dv/formal/ldpc_<unit>/``. The lane count sets only the width of the data
+words, which the proofs leave free, and the edge table and the column count
+are fixed by the package, so no harness reduces them. The harnesses are
+listed below.
+
+=================  ====================  ==========================================
+Harness            Device                Replaced by a proof model
+=================  ====================  ==========================================
+``ldpc_banks``     ``mzd_ldpc_banks``    the APP and CH RAMs
+``ldpc_core``      ``mzd_ldpc_core``     the sequencer, the lanes (``mzd_ldpc_cnu``),
+                                         the record RAM and the Q word RAM
+``ldpc_egress``    ``mzd_ldpc_egress``   none
+``ldpc_progress``  ``mzd_ldpc_core``     the lanes, the record RAM and the Q word RAM
+=================  ====================  ==========================================
+
+The RAM models (``dv/formal/common/mzd_ram_sp.sv`` and
+``mzd_ram_1r1w.sv``) keep the data of one freely chosen address and return a
+free word for every other one. The lane model has no logic, so its Q words,
+parity bits, APP words, change flags and records are free in every cycle. The
+core's decisions to stop early, which read the parity and change flags, are
+therefore free too. The APP words read by the core and every input of the
+output unit are free.
+
+The sequencer model (``dv/formal/ldpc_core/mzd_ldpc_seq.sv``) replaces the
+edge table. It walks layers and iterations as ``mzd_ldpc_seq`` does and
+offers one edge per cycle, held until the core takes it. Each layer has 3 to
+19 edges on distinct columns chosen freely below 68, with free shifts below
+Z, and a block has 4 to 46 layers and 1 to 31 iterations. With the define
+``LDPC_FORMAL_SHORT_LAYERS`` every layer has 3 edges on columns 0 to 7 and a
+block has 4 layers, so a run of 27 cycles reaches the write-back of the
+second iteration. The progress harness keeps ``mzd_ldpc_seq`` and the edge
+table and reads no signal inside them.
+
+The core harness reads the internal signals below. The other harnesses read
+only ports, apart from the output queue of the egress (``out_push``,
+``out_room`` and ``count_q``, ``read_ptr_q`` and ``write_ptr_q`` of
+``u_out``).
+
+* ``seq_edge``, ``stop_q``, ``continue_q``, ``wb_pop``, ``meta_head``,
+  ``meta_valid``, ``meta_ready``, ``rec_read``, ``store``, ``store_layer``
+* ``s1_valid_q``, ``s2_valid_q``, ``s2_q``, ``w1_valid_q``, ``w1_q``,
+  ``w2_valid_q``, ``w3_valid_q``
+* ``pending_q``, ``reserved_q``, ``open_q``, ``final_q``, ``q_wr_ptr_q``,
+  ``q_rd_ptr_q``
+* ``alloc_q``, ``w1_slot_q``, ``wb_slot_q``, ``store_slot_q``,
+  ``release_slot_q``, ``slot_dirty_q``, ``slot_done_q``
+
+6.2 Assumptions
+---------------
+
+The assumptions are the guarantees of ``mzd_ldpc_decode`` and of the
+descriptor checks of the ingress. They are listed below.
+
+============  ==================================================================
+Harness       Assumption
+============  ==================================================================
+all           reset is asserted in the first cycle only
+banks         a stage starts only on its ready output and ends only a stage it
+              started
+core          a block starts only while the core is idle, with Z of 2 to 4,
+              4 to 46 layers and 1 to 31 iterations
+core          the edges of the sequencer model, as in section 6.1
+core          ``bmc`` and ``bmc_short`` only: a layer is finalized only into a
+              slot whose record has been stored and read by the last edge of
+              its write-back (section 6.5)
+egress        a block starts only while the unit is idle
+progress      a block starts only while the core is idle, on base graph 2 with
+              4 layers, 1 iteration and Z of 2 to 4, any set
+============  ==================================================================
+
+6.3 Properties
+--------------
+
+Every property below is proved as an immediate assertion in its harness.
+Apart from the progress bound, each is written again as a concurrent
+assertion in a bound checker, which keeps full references in place of the
+harness's tracked column. The table names the unit tests that compile the
+checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 14 34
+
+   * - Property
+     - Task
+     - Bound checker (unit tests)
+   * - Each stage is ready exactly when a block waits for it, a bank is filled
+       again only after its block has drained, blocks are decoded and drained
+       in fill order, each stage keeps its bank from start to end, no two
+       stages share a bank and at most two are busy, and the drain sees the
+       written mask of its own block
+     - ``ldpc_banks/prove``
+     - ``mzd_ldpc_banks_sva.sv`` (``unit:ldpc_decode``)
+   * - A column is read only with no write of it pending and written only
+       with a read of it pending, never read and written in one cycle, and
+       the Q FIFO has room for every word
+     - ``ldpc_core/bmc``, ``ldpc_core/bmc_short``
+     - ``mzd_ldpc_core_sva.sv`` (``unit:ldpc_core``, ``unit:ldpc_decode``)
+   * - An edge of iteration i + 1 enters the write-back only after the
+       decision on iteration i, and after a stop none does. Every APP write
+       is of an iteration already decided or the one being decided, and
+       after a stop only of an iteration decided before it
+     - ``ldpc_core/bmc``, ``ldpc_core/bmc_short``
+     - ``mzd_ldpc_core_sva.sv``, which also checks that writes follow reads
+       in order
+   * - A stop issues no further read and ends the block within 5 cycles. An
+       idle core reads and writes nothing and holds no pending column, Q
+       word, reservation, open layer, finalized record or pipeline stage, and
+       its slot pointers are back at slot 0
+     - ``ldpc_core/bmc``, ``ldpc_core/bmc_short``
+     - ``mzd_ldpc_core_sva.sv``
+   * - A record is stored once, from the slot of its own layer, the write-back
+       of a layer reads the record of that layer and iteration, and a layer
+       start never reads the RAM for a layer whose record is still in a slot
+     - ``ldpc_core/bmc``, ``ldpc_core/bmc_short``
+     - ``mzd_ldpc_core_sva.sv``
+   * - A layer is finalized only into a slot whose record has been stored and
+       read by the last edge of its write-back
+     - ``ldpc_core/bmc_slots``
+     - ``mzd_ldpc_core_sva.sv`` (``a_final_slot_free``)
+   * - TVALID stays asserted, and TDATA, TDEST and TLAST stay stable, until
+       TREADY, and the output queue is never written while full
+     - ``ldpc_egress/prove``
+     - ``mzd_ldpc_egress_sva.sv`` (``unit:ldpc_egress``,
+       ``unit:ldpc_decode``)
+   * - A block at the smallest graph ends, with its done pulse, within 72
+       cycles of its start
+     - ``ldpc_progress/bmc``
+     - none
+   * - The same block takes more than 63 cycles
+     - ``ldpc_progress/reach``
+     - none
+
+The banks proof (abc pdr) and the egress proof (k-induction of length 4)
+hold without a bound. The egress induction needs two lemmas on its output
+queue, that the count is at most 4 and that the write pointer equals the read
+pointer plus the count, which the harness proves with the properties. The
+core and progress proofs are bounded (abc bmc3) and cover every run of the
+stated depth from reset.
+
+``ldpc_progress/reach`` runs the progress harness with a bound of 63 cycles
+and is expected to fail, which shows that a block starts and lasts 64 busy
+cycles, so the bound of 72 is not met vacuously. A block that starts in the
+first cycle after reset is followed to its end within the depth of 76 cycles.
+
+6.4 Results
+-----------
+
+The table gives each task with its kind, depth and time, from
+``make formal FORMAL_TASKS="<the ten tasks>" MZD_JOBS=2``. Times are in
+wall-clock seconds on one core each.
+
+=============================  =====================  ==============  ========
+Task                           Kind                   Result          Time (s)
+=============================  =====================  ==============  ========
+``ldpc_banks/prove``           abc pdr, unbounded     PASS            9
+``ldpc_banks/cover``           cover, depth 24        PASS            1
+``ldpc_core/bmc``              abc bmc3, depth 23     PASS            194
+``ldpc_core/bmc_short``        abc bmc3, depth 27     PASS            125
+``ldpc_core/bmc_slots``        abc bmc3, depth 20     FAIL, step 16   7
+``ldpc_core/cover``            cover, depth 28        PASS            53
+``ldpc_egress/prove``          k-induction, length 4  PASS            3
+``ldpc_egress/cover``          cover, depth 20        PASS            5
+``ldpc_progress/bmc``          abc bmc3, depth 76     PASS            17
+``ldpc_progress/reach``        abc bmc3, depth 76     FAIL, expected  37
+=============================  =====================  ==============  ========
+
+The ten tasks took 237 s with two at a time. The depths of ``ldpc_core/bmc``
+and ``ldpc_core/bmc_short`` were chosen as the deepest that finish in about
+three minutes, since each further cycle roughly doubles the time.
+
+The covers of ``ldpc_banks/cover`` reach three drained blocks (step 13), a
+bank filled while the other drains, and a fill of bank 1 while bank 0 is
+decoded. Those of ``ldpc_core/cover`` reach a layer finalized into slot 0
+for the second time (step 14), an APP write of the second iteration (step
+25) and a block of one iteration ending with its done pulse (step 25). Those
+of ``ldpc_egress/cover`` reach a held beat with TLAST (step 5) and a held
+soft LLR beat (step 8).
+
+6.5 Finding: a record slot taken before its write-back ends
+-----------------------------------------------------------
+
+``ldpc_core/bmc_slots`` fails at step 16 and is listed in
+``dv/known_failures.txt``. The case is listed below.
+
+* Stimulus: a block starts one cycle after reset. Its layer 0 has 6 edges
+  and its layers 1 and 2 have 3 edges each, 12 distinct columns in all, read
+  one per cycle from step 3. Layer 0 is finalized into slot 0 at step 10 and
+  layer 1 into slot 1 at step 13, and each record is stored in the next
+  cycle.
+* Expected: layer 2 is finalized only after the write-back of layer 0 has
+  read the record of slot 0 for its last edge.
+* Seen: layer 2 is finalized into slot 0 at step 16, while the write-back of
+  layer 0 is at its fifth edge. The last edge of layer 0 then takes its R_new from the
+  record of layer 2. ``final_q`` is 2 at that finalize, so the RTL assertion
+  ``a_slot_free_at_final`` fails in the same cycle.
+
+The issue rule limits the open layers to three but does not check that a
+slot is free when a layer's last edge is read, so the rule holds only while
+the write-back of a layer ends before the layer two places later is
+finalized. A short layer after a long one breaks it. Whether the orders of
+the edge table can reach the case is not proved, because the core proof
+replaces the table. ``bmc`` and ``bmc_short`` assume that the case does not
+occur, and every other property of the core is proved under that
+assumption.
+
+6.6 Not Proved
+--------------
+
+* The edge table, the sequencer (apart from the progress harness), the lane
+  arithmetic, rate recovery and the CRC are outside the proofs. Data words
+  are free, so no property checks an APP, Q or LLR value.
+* The core properties are bounded at 23 cycles on any graph and 27 cycles
+  on graphs of 3-edge layers, which reach the write-back of the second
+  iteration but not of the third. The write order is checked only by the
+  bound checker.
+* The progress bound holds for base graph 2 with 4 layers and 1 iteration
+  only, and for blocks that start early enough to end within 76 cycles.
+* The banks are proved alone. That ``mzd_ldpc_decode`` starts and ends each
+  stage as the harness assumes is asserted in simulation only
+  (``a_fill_takes_free``, ``a_decode_takes_ready``, ``a_drain_takes_done``
+  and the owner assertions of ``mzd_ldpc_banks``).
+* The input stream of ``mzd_ldpc_top`` and the handshakes inside the
+  ingress are not proved.

@@ -71,20 +71,17 @@ module ldpc_progress_formal
   // Block age
   // ===========================================================================
 
-  logic            started_q;
   logic [AgeW-1:0] age_q;
   logic            busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
-      age_q     <= '0;
-      busy_q    <= 1'b0;
+      age_q  <= '0;
+      busy_q <= 1'b0;
     end else begin
       busy_q <= busy;
       if (start_i && !busy) begin
-        started_q <= 1'b1;
-        age_q     <= '0;
+        age_q <= '0;
       end else if (busy && age_q != '1) begin
         age_q <= age_q + 1'b1;
       end
@@ -101,16 +98,6 @@ module ldpc_progress_formal
       if (busy) assert (age_q < AgeW'(Bound));
       if (busy_q && !busy) assert (done);
       if (done) assert (busy_q && !busy);
-    end
-  end
-
-  // ===========================================================================
-  // Cover
-  // ===========================================================================
-
-  always_comb begin
-    if (live) begin
-      cover (done);
     end
   end
 

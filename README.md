@@ -65,7 +65,7 @@ targets are listed below.
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
 | `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
 | `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
-| `make formal` | the 25 SymbiYosys tasks of "Formal Proofs" (proofs and covers at two or three cells) |
+| `make formal` | the 35 SymbiYosys tasks of "Formal Proofs" (proofs and covers of the detector at two or three cells, of the LDPC decoder at ZMAX 4), each printed with its kind and, for a bounded check, its depth |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_PARTS="<parts>"` to rerun some of them, `SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one, `PNR_PARAMS` for a wrapper's parameters), then the layout figures |
@@ -134,7 +134,7 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,024 of 2,066 points) | 90 % | `make coverage` |
 | Branch coverage of `rtl/` | the same data | 98.3 % (1,413 of 1,438 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
-| Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 passed (174 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
+| Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 detector tasks passed (174 s in the last whole `.ci/run`, six cores). Of the 10 decoder tasks, 9 passed and `ldpc_core/bmc_slots` failed as a known failure (237 s, two at a time, in `make formal FORMAL_TASKS="<the ten ldpc tasks>" MZD_JOBS=2`) | every task passes | `make formal` |
 | Mutants | one-line faults of `dv/mutants/mutants.tsv` | 33 of 33 of the detector and 15 of 15 of the LDPC decoder killed in the last whole `.ci/run`, and m55, added after it, killed by `MZD_MUTANTS=m55 make mutants` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
@@ -659,7 +659,8 @@ Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
 - The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
-- No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
+- The formal proofs of the LDPC decoder (`doc/verification.rst` section 6) run at ZMAX 4. The banks and the output stream are proved without a bound, but the core is proved only to a depth of 23 cycles (27 on graphs of 3-edge layers, which reaches the second iteration), with its sequencer, lanes and RAMs replaced by models with free data, and its progress only for base graph 2 with 4 layers and 1 iteration. The edge table, the lane arithmetic, rate recovery, the CRC and the input stream are not proved.
+- The core can finalize a layer into the record slot of the layer two places earlier while the write-back of that layer still needs the record, when short layers follow a long one (for example 6, 3 and 3 edges on distinct columns). The issue rule limits the open layers to three but does not check for a free slot. `formal:ldpc_core/bmc_slots` fails on this case and is listed in `dv/known_failures.txt`. Whether the orders of the edge table reach it is not proved.
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
 - The LDPC decoder's input rate is measured below its input port (`mzd_ldpc_decode`), where the descriptor beat of each block is not counted. The closed loop with the detector is not run.
 - The LDPC decoder takes a stored HARQ value of -128 as -127, and its CRC_OK is 0 for a block without a CRC type.
