@@ -1002,7 +1002,11 @@ free word for every other one. The lane model has no logic, so its Q words,
 parity bits, APP words, change flags and records are free in every cycle. The
 core's decisions to stop early, which read the parity and change flags, are
 therefore free too. The APP words read by the core and every input of the
-output unit are free.
+output unit are free. The decoder scripts turn undriven signals into free
+inputs (``setundef -undriven -anyseq``) before ``prep``, because ``prep`` can
+otherwise fold an undriven signal to a constant first. In a test of two
+cycles, an assumption on an undriven signal did not constrain the same signal
+in a register when ``setundef`` ran after ``prep``.
 
 The sequencer model (``dv/formal/ldpc_core/mzd_ldpc_seq.sv``) replaces the
 edge table. It walks layers and iterations as ``mzd_ldpc_seq`` does and
@@ -1159,6 +1163,21 @@ for the second time (step 14), an APP write of the second iteration (step
 25) and a block of one iteration ending with its done pulse (step 25). Those
 of ``ldpc_egress/cover`` reach a held beat with TLAST (step 5) and a held
 soft LLR beat (step 8).
+
+Each proof was also run once against a copy of the RTL with one planted
+fault, with the results listed below.
+
+==========================  ===========================================  ================================
+Task                        Fault in the copy                            Result
+==========================  ===========================================  ================================
+``ldpc_core/bmc``           issue no longer checks ``pending_q``         FAIL at step 6, read of a
+                                                                         column with a write pending
+``ldpc_core/bmc_short``     write-back no longer waits for               FAIL at step 22, pop of the
+                            ``continue_q``                               next iteration before its decision
+``ldpc_banks/prove``        drain pointer turns at the drain start       FAIL at step 6
+``ldpc_egress/prove``       a segment issues without room for the beat   induction step fails on the
+                            it may close                                 queue room property
+==========================  ===========================================  ================================
 
 6.5 Finding: a record slot taken before its write-back ends
 -----------------------------------------------------------
