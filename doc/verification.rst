@@ -1004,8 +1004,8 @@ core's decisions to stop early, which read the parity and change flags, are
 therefore free too. The APP words read by the core and every input of the
 output unit are free. The decoder scripts turn undriven signals into free
 inputs (``setundef -undriven -anyseq``) before ``prep``, because ``prep`` can
-otherwise fold an undriven signal to a constant first. In a test of two
-cycles, an assumption on an undriven signal did not constrain the same signal
+otherwise fold an undriven signal to a constant first. In a bounded check of
+four cycles, an assumption on an undriven signal did not constrain the same signal
 in a register when ``setundef`` ran after ``prep``.
 
 The sequencer model (``dv/formal/ldpc_core/mzd_ldpc_seq.sv``) replaces the
