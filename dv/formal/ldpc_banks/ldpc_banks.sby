@@ -17,8 +17,8 @@ cover: smtbmc yices
 
 [script]
 read_slang mzd_ldpc_pkg.sv mzd_ram_sp.sv mzd_ram_1r1w.sv mzd_ldpc_banks.sv formal_live.sv ldpc_banks_formal.sv --top ldpc_banks_formal
-prep -top ldpc_banks_formal
 setundef -undriven -anyseq
+prep -top ldpc_banks_formal
 
 [files]
 rtl/ldpc/mzd_ldpc_pkg.sv
