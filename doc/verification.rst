@@ -694,8 +694,10 @@ the exception in ``a_release_ptr_in_ring``.
 
 ``make formal`` runs every task through ``dv/formal/run_formal.sh``, in
 parallel up to ``MZD_JOBS``, and fails on any result other than PASS unless
-the task is listed in ``dv/known_failures.txt``. A cover task passes only when
-every cover is reached.
+the task is listed in ``dv/known_failures.txt``. A task whose options say
+``expect fail`` passes only on FAIL. A cover task passes only when every cover
+is reached. Each result is printed with the task's mode and, for a bounded
+check, its depth.
 
 The table gives the last ``make formal`` on the RTL of this release, run on
 its own with ``MZD_JOBS`` of 2 while a continuous integration run and a
