@@ -8,7 +8,8 @@ include dv/coverage/coverage.mk
 JOBS   ?= $(shell nproc)
 
 ACC_RTL  := rtl/pkg/mzd_pkg.sv $(shell grep -v '^\#' rtl/mzd_ldpc.f)
-ACC_TB   := dv/tb/mzd_axil_bfm.sv dv/unit/ldpc_accuracy/tb_ldpc_accuracy.sv
+ACC_TB   := dv/tb/mzd_axil_bfm.sv dv/unit/ldpc_top/tb_ldpc_cover.sv \
+            dv/unit/ldpc_accuracy/tb_ldpc_accuracy.sv
 CASE_GEN := dv/unit/ldpc_accuracy/gen_accuracy_cases.py dv/unit/ldpc_top/gen_top_cases.py \
             dv/unit/ldpc_decode/gen_decode_cases.py \
             dv/model/ldpc_accuracy.py dv/model/ldpc_batch.py dv/model/ldpc_float.py \

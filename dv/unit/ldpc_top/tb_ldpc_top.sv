@@ -80,6 +80,19 @@ module tb_ldpc_top;
       .rsp_i (axil_rsp)
   );
 
+  tb_ldpc_cover #(
+      .Cfg(Cfg)
+  ) u_cover (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .in_req_i  (in_req),
+      .in_rsp_i  (in_rsp),
+      .out_req_i (out_req),
+      .out_rsp_i (out_rsp),
+      .axil_req_i(axil_req),
+      .axil_rsp_i(axil_rsp)
+  );
+
   // ===========================================================================
   // State shared by the sender, the collector and the checks
   // ===========================================================================

@@ -9,7 +9,8 @@ JOBS   ?= $(shell nproc)
 
 TOP_RTL  := $(shell grep -v '^\#' rtl/mzd_ldpc.f)
 # the bus model is shared with the detector and takes its widths from mzd_pkg
-TOP_TB   := rtl/pkg/mzd_pkg.sv dv/tb/mzd_axil_bfm.sv dv/unit/ldpc_top/tb_ldpc_top.sv
+TOP_TB   := rtl/pkg/mzd_pkg.sv dv/tb/mzd_axil_bfm.sv dv/unit/ldpc_top/tb_ldpc_cover.sv \
+            dv/unit/ldpc_top/tb_ldpc_top.sv
 CASE_GEN := dv/unit/ldpc_top/gen_top_cases.py dv/unit/ldpc_decode/gen_decode_cases.py \
             dv/model/ldpc_model.py
 
