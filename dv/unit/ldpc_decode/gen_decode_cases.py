@@ -40,6 +40,10 @@ def make_block(spec, rng):
         info = nrCRCEncode(rng.integers(0, 2, k_info - width), CRC_NAMES[crc]).reshape(-1)
     else:
         info = rng.integers(0, 2, k_info)
+    # A punctured column starts at APP 0, read as hard bit 0, so a first
+    # iteration can only be clean when those codeword bits are 0.
+    if spec.get("zero_info"):
+        info = np.zeros_like(info)
     codeword = model.encode(graph, z, np.concatenate([info, np.zeros(fillers, dtype=int)]))
     assert model.syndrome_ok(graph, z, codeword)
     # earlier transmissions of other rv, each combined into the stored buffer

@@ -236,6 +236,37 @@ def resets(packets, top):
     two_after("drain")
 
 
+# =============================================================================
+# Outcomes named by the cover points, ZMAX 32 build only
+# =============================================================================
+
+def status_of(packets):
+    return packets.packets[-1][3][0][2]
+
+
+def field(status, name, width):
+    return status >> model.STATUS[name] & ((1 << width) - 1)
+
+
+def cover_outcomes(packets, top):
+    # rv 0 from a buffer shorter than N
+    packets.add_good("rv0_short", spec_of("rv0_short", 2, top, tag=70, ncb=40 * top, rv=0,
+                                          e=30 * top, soft_out=1, harq_out=1, snr=2.0))
+
+    # a clean first iteration ends the block
+    packets.add_good("clean_first", spec_of("clean_first", 2, top, tag=71, early=1, crc=3,
+                                            zero_info=1, snr=10.0))
+    status = status_of(packets)
+    assert field(status, "iterations", 5) == 1 and field(status, "parity", 1) == 1
+
+    # The CRC types other than 24A each fail once. One iteration at a low SNR
+    # leaves bit errors in the information bits.
+    for crc, name in ((2, "crc24b_fail"), (3, "crc16_fail")):
+        packets.add_good(name, spec_of(name, 1, top, tag=70 + 2 * crc, crc=crc, iterations=1,
+                                       snr=-4.0))
+        assert field(status_of(packets), "crc_ok", 1) == 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -252,6 +283,7 @@ def main():
         enable_and_stall(packets, top)
         every_size(packets, sizes)
         resets(packets, top)
+        cover_outcomes(packets, top)
     print(f"{packets.write(args.out)} packets in {args.out}")
 
 
