@@ -14,7 +14,8 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 EXCLUSIONS = os.path.join("dv", "coverage", "exclusions.txt")
 KNOWN_FAILURES = os.path.join("dv", "known_failures.txt")
-COVER_FILE = "tb_cover.sv"
+# cover points of the detector and of the LDPC decoder testbenches
+COVER_FILES = ("tb_cover.sv", "tb_ldpc_cover.sv")
 
 
 def fail_now(message):
@@ -152,20 +153,23 @@ def main():
         handle.write("\n".join(misses) + "\n")
     print("%d points not hit, listed in %s" % (len(misses), os.path.join(data_dir, "misses.txt")))
 
-    # cover points of the top-level testbench
-    cover = collections.defaultdict(int)
-    for point in points:
-        if point.get("t") in ("user", "covergroup") and point.get("f", "").endswith(COVER_FILE):
-            name = point["h"] if point["t"] == "covergroup" else point.get("o", point["h"])
-            cover[name] += point["count"]
-    if not cover:
-        problems.append("the data holds no cover points of %s" % COVER_FILE)
-    print()
-    for name, count in sorted(cover.items()):
-        print("%s %-44s %d" % ("HIT " if count else "MISS", name, count))
-        if not count:
-            problems.append("cover point %s not hit" % name)
-    print("cover points hit: %d of %d" % (sum(1 for count in cover.values() if count), len(cover)))
+    # cover points of each cover module
+    for cover_file in COVER_FILES:
+        cover = collections.defaultdict(int)
+        for point in points:
+            if (point.get("t") in ("user", "covergroup")
+                    and os.path.basename(point.get("f", "")) == cover_file):
+                name = point["h"] if point["t"] == "covergroup" else point.get("o", point["h"])
+                cover[name] += point["count"]
+        if not cover:
+            problems.append("the data holds no cover points of %s" % cover_file)
+        print()
+        for name, count in sorted(cover.items()):
+            print("%s %-44s %d" % ("HIT " if count else "MISS", name, count))
+            if not count:
+                problems.append("cover point %s not hit" % name)
+        print("cover points of %s hit: %d of %d"
+              % (cover_file, sum(1 for count in cover.values() if count), len(cover)))
 
     print()
     for problem in problems:
