@@ -259,9 +259,9 @@ def cover_outcomes(packets, top):
     status = status_of(packets)
     assert field(status, "iterations", 5) == 1 and field(status, "parity", 1) == 1
 
-    # The CRC types other than 24A each fail once. One iteration at a low SNR
-    # leaves bit errors in the information bits.
-    for crc, name in ((2, "crc24b_fail"), (3, "crc16_fail")):
+    # Every CRC type fails once. One iteration at a low SNR leaves bit errors in
+    # the information bits.
+    for crc, name in ((2, "crc24b_fail"), (3, "crc16_fail"), (1, "crc24a_fail")):
         packets.add_good(name, spec_of(name, 1, top, tag=70 + 2 * crc, crc=crc, iterations=1,
                                        snr=-4.0))
         assert field(status_of(packets), "crc_ok", 1) == 0
