@@ -1,5 +1,5 @@
 .. =============================================================================
-.. verification.rst : formal proofs and their bound checkers
+.. verification.rst : formal proofs, bound checkers and LDPC cover points
 .. =============================================================================
 
 ==================
@@ -973,3 +973,58 @@ that a change of the RTL inside a unit can break.
        ``storage_q``, ``read_ptr_q``, ``write_ptr_q`` and ``count_q`` of
        ``u_dut.u_out_fifo``
      - llr harness
+
+6. LDPC Decoder Cover Points
+============================
+
+The cover points of the LDPC decoder are sampled by
+``dv/unit/ldpc_top/tb_ldpc_cover.sv``, which reads the ports of
+``mzd_ldpc_top`` and no internal signal. It frames the input stream as
+"Manzini-MIMO LDPC Decoder: Interface", sections 3 and 5, specifies, decodes
+and checks each descriptor, and latches the ITER_CAP value that the last
+accepted register write left. Status beats are matched to the packets in
+input order. A status beat whose tag, DESC bit or LENGTH bit disagrees with
+this model prints a FAIL line, which fails the test. The module is
+instantiated by ``unit:ldpc_top`` and ``unit:ldpc_accuracy``, and
+``make coverage`` fails when one of its points is not hit.
+
+A block counts when its status beat leaves without DESC or LENGTH. The
+points are named as ``make coverage`` prints them, and the single events are
+bins of ``cg_ldpc_event.cp_kind``. The coverpoints under each cross are
+counted as well. The table lists the points and the packets of
+``unit:ldpc_top`` (ZMAX 32 build) that hit them.
+
+======================================  ==========================================  ===============================================
+Point                                   Condition                                   Hit by
+======================================  ==========================================  ===============================================
+``cg_ldpc_code.x_graph_set``, 16 bins   a block of BG1 and of BG2 in every set iLS  ``size_bg1_z2`` to ``size_bg2_z32``, also
+                                                                                    ``unit:ldpc_accuracy`` for set 0
+``cg_ldpc_short_buffer.cp_rv``, 4 bins  a block with Ncb below N, per rv            ``rv0_short``, ``size_bg2_*`` (rv 1 and 3),
+                                                                                    ``mixed1`` to ``mixed3`` (rv 2)
+``cg_ldpc_crc.x_type_result``, 6 bins   CRC24A, CRC24B and CRC16, each with         passed: ``first``, ``large``, ``clean_first``,
+                                        CRC_OK set and clear                        failed: ``crc24a_fail``, ``crc24b_fail``,
+                                                                                    ``crc16_fail``
+``repetition``                          E above Ncb - F                             ``mixed1`` and most ``size_*`` packets
+``harq_in``                             a block with HARQ_IN                        ``after_bad_z``, ``stall_head``, ``size_bg2_*``
+``early_first``                         ET set, ITERATIONS 1 and PARITY set         ``clean_first``
+``iteration_cap``                       ITER above the latched ITER_CAP, and        ``cap3``, ``mixed3``, ``mixed4``
+                                        ITERATIONS equal to ITER_CAP
+``desc_error``                          status beat with DESC                       ``bad_z``, ``bad_m``, ``bad_rule0`` to
+                                                                                    ``bad_rule5``, the partial writes
+``length_early``                        status beat with LENGTH, TLAST before       ``short``, ``desc_only``
+                                        the last beat
+``length_missing``                      status beat with LENGTH, no TLAST on the    ``no_tlast``
+                                        last beat
+``output_stall``                        output TVALID high and TREADY low for       ``stall_head``
+                                        1,000 cycles in a row
+``reset_fill``                          reset while some input beats of a block     ``reset_fill``
+                                        are taken and not its last
+``reset_decode``                        reset after the last input beat of a        ``reset_decode``
+                                        block and before its first output beat
+``reset_drain``                         reset after the first output beat of a      ``reset_drain``
+                                        block and before its last
+======================================  ==========================================  ===============================================
+
+The first iteration of a block can be clean only when its punctured
+columns hold zeros, because they start at APP 0 and are read as hard bit 0.
+``clean_first`` therefore carries an all-zero information block.

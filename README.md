@@ -63,7 +63,7 @@ targets are listed below.
 | `make ldpc-accuracy-gain1` | the LDPC accuracy points of `make test-unit-ldpc_accuracy` with channel LLRs at their natural scale, printed and not checked, outside `make test` |
 | `make test-corner-<build>-<test>` | one top-level test in a build corner, such as `make test-corner-8_16_32_4-throughput_k32`, built in `build/tb_<build>` |
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
-| `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
+| `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv` (detector) and `dv/unit/ldpc_top/tb_ldpc_cover.sv` (LDPC decoder). It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
 | `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
 | `make formal` | the 25 SymbiYosys tasks of "Formal Proofs" (proofs and covers at two or three cells) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
@@ -134,6 +134,7 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,024 of 2,066 points) | 90 % | `make coverage` |
 | Branch coverage of `rtl/` | the same data | 98.3 % (1,413 of 1,438 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
+| Cover points of `dv/unit/ldpc_top/tb_ldpc_cover.sv` | the same data, from `unit:ldpc_top` and `unit:ldpc_accuracy` | 52 of 52 hit | every point hit | `make coverage` |
 | Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 passed (174 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
 | Mutants | one-line faults of `dv/mutants/mutants.tsv` | 33 of 33 of the detector and 15 of 15 of the LDPC decoder killed in the last whole `.ci/run`, and m55, added after it, killed by `MZD_MUTANTS=m55 make mutants` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
@@ -585,6 +586,7 @@ The decoder provides the following. Each item names the tests that exercise it.
 - Status with iterations, PARITY and CRC_OK (CRC24A, CRC24B, CRC16), hard bits, soft LLRs sat8(APP - CH) in the order of e_k, and the HARQ buffer, on a 256-bit stream with TDEST (`unit:ldpc_egress`).
 - Two banks passed from rate recovery to the core to the output in input order (`unit:ldpc_decode`).
 - Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, reset in mid-block, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
+- Cover points sampled at the ports of `mzd_ldpc_top` by `dv/unit/ldpc_top/tb_ldpc_cover.sv`, listed in `doc/verification.rst` section 6 (`unit:ldpc_top`, `unit:ldpc_accuracy`).
 - Register writes that honour WSTRB per byte and ignore address bits 1:0, as the detector's registers do (`unit:ldpc_top`).
 - Block errors on BPSK over AWGN within 1.1 times those of a floating-point layered offset min-sum decoder (`dv/model/ldpc_float.py`), for both graphs at a low and a high rate, and 1,200 noisy blocks through the ZMAX 32 build equal to the bit-true model (`unit:ldpc_accuracy`, "LDPC Decoder: Datapath" section 6).
 - The edge table is generated from the standard's tables by `rtl/ldpc/mzd_ldpc_bg_rom_gen.py`, whose cycle model orders the columns of each layer.
@@ -608,7 +610,7 @@ which runs the ZMAX 32 build only. The table lists what they measured.
 | Decode path | 34 coded blocks per build, mixed options under input gaps and back-pressure, HARQ combining over two to four transmissions of different rv | every output beat equal | equal | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
-| Top level | 24 packets per build: every error between good blocks, with its STATUS bit, DISCARDED and interrupt checked as its status leaves, offset and iteration cap changed while the previous payload streams in, and every row of the register table. 61 more in the ZMAX 32 build: CTRL.ENABLE cleared under traffic, a 6,000-cycle output stall with the input busy, both graphs at all 23 lifting sizes up to 32, and a reset while a bank fills, decodes and drains, each followed by traffic | every output beat, counter and register equal, no port ready or valid in reset or in the two synchronizer cycles, the first access after each reset served | equal | `make test-unit-ldpc_top` |
+| Top level | 24 packets per build: every error between good blocks, with its STATUS bit, DISCARDED and interrupt checked as its status leaves, offset and iteration cap changed while the previous payload streams in, and every row of the register table. 66 more in the ZMAX 32 build: CTRL.ENABLE cleared under traffic, a 6,000-cycle output stall with the input busy, both graphs at all 23 lifting sizes up to 32, a reset while a bank fills, decodes and drains, each followed by traffic, and five blocks for cover points (rv 0 from a buffer below N, a clean first iteration, a CRC failure of each type) | every output beat, counter and register equal, no port ready or valid in reset or in the two synchronizer cycles, the first access after each reset served | equal | `make test-unit-ldpc_top` |
 | Partial writes | every writable register written with the strobe of byte 0 low, then with byte 0 alone | a byte without its strobe keeps its value, a W1C bit without its strobe stays set | see the run below | `make test-unit-ldpc_top` |
 | Block errors, bit-true / float, BG1 Z 32 m 46 E 2,112 (rate 1/3) | BPSK over AWGN, Es/N0 -3.8 / -3.6 / -3.4 dB, 600 / 1,200 / 4,000 blocks, 8 iterations with early termination, channel LLRs with a gain of 2 and OFFSET 4 | 215/208, 178/181, 155/165 | at most 1.1 x float, at least 100 float errors | `make test-unit-ldpc_accuracy` |
 | Block errors, bit-true / float, BG1 Z 32 m 4 E 768 (rate 11/12) | the same at 3.8 / 4.1 / 4.4 dB, 600 / 1,200 / 3,000 blocks | 263/266, 224/230, 168/158 | the same | `make test-unit-ldpc_accuracy` |
