@@ -689,6 +689,8 @@ yet built or a weakness that a test or a reading found.
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
 - The base rate of `make test-top-isolation_pivot` (three cells with a healthy fourth) fell from 0.1893 to 0.1860 vectors/cycle with the prep visit order of `doc/scheduling.rst` section 2.4. Both runs of that test moved together, so the cost stays at 0.0000 %, and the drop was not investigated.
 - No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
+- The LDPC decoder misses 13 line points and 3 branch points in `make coverage`. Six are default items of full case statements (the state machines of mzd_ldpc_banks, mzd_ldpc_core, mzd_ldpc_egress, mzd_ldpc_ingress and mzd_ldpc_ratedm, and the register write decode of mzd_ldpc_csr). The other ten are case items and if branches that leave a function through `return` (the numerator of mzd_ldpc_k0, `sat_app` of mzd_ldpc_cnu and the lifting size check of mzd_ldpc_ingress). Verilator 5.052 counts such an item as 0 even when it runs, as a small example built with `--coverage-line` showed. The LDPC line figure includes the 515 line points of the edge table ROM, all hit, and without them 196 of 209 line points (93.8 %) are hit.
+- `dv/unit/ldpc_top/tb_ldpc_cover.sv` takes ITER_CAP from the register writes on the AXI4-Lite port at their write response, so a descriptor taken between a register update and its response would be scored against the old value. `unit:ldpc_top` changes ITER_CAP only while no descriptor is offered, and `unit:ldpc_accuracy` leaves it at its reset value.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
