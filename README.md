@@ -131,8 +131,8 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Cholesky interval | back to back, 96 vectors in 35 jobs, and 64 vectors with a job switch at every vector | 8.0000 and 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM and 256-QAM, 64 back-to-back vectors each | 8.00, 8.00, 16.00 cycles per vector | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111.0 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,024 of 2,066 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.3 % (1,413 of 1,438 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.1 % (2,035 of 2,074 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.4 % (1,392 of 1,414 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 | Cover points of `dv/unit/ldpc_top/tb_ldpc_cover.sv` | the same data, from `unit:ldpc_top` and `unit:ldpc_accuracy` | 52 of 52 hit | every point hit | `make coverage` |
 | Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 passed (174 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
@@ -143,11 +143,12 @@ channels with variance 0.5 per real dimension. An accuracy tile that the model
 would flag PIVOT at the reset pivot floor is redrawn ("Manzini-MIMO Detector:
 Datapath", section 2.4).
 
-The coverage data comes from every test of `make test` except the known
-failure `unit:order/run-printed`, which writes no data, in the last whole
-`.ci/run` (six cores, see Continuous Integration Time). The table gives the
-figures of `make coverage` per unit. `mzd_engine` holds no statement block of
-its own, and the one of `mzd_top` belongs to its reset-window assertion.
+The coverage data comes from every test of `make test COVERAGE=1` except
+the known failure `unit:order/run-printed`, which writes no data, in a run
+with two jobs on six cores after the LDPC cover points were added. The table
+gives the figures of `make coverage` per unit. `mzd_engine` holds no statement
+block of its own, and the one of `mzd_top` belongs to its reset-window
+assertion.
 
 | Unit | Line points | Branch points |
 |---|---|---|
@@ -155,14 +156,14 @@ its own, and the one of `mzd_top` belongs to its reset-window assertion.
 | common (FIFO, RAM, arbiter, reset synchronizer) | 14 of 14, 100.0 % | 26 of 26, 100.0 % |
 | mzd_csr | 70 of 70, 100.0 % | 45 of 46, 97.8 % |
 | mzd_ingress | 92 of 94, 97.9 % | 102 of 104, 98.1 % |
-| LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 700 of 716, 97.8 % | 352 of 358, 98.3 % |
+| LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 711 of 724, 98.2 % | 331 of 334, 99.1 % |
 | mzd_llr | 76 of 77, 98.7 % | 115 of 116, 99.1 % |
 | mzd_order | 121 of 122, 99.2 % | 218 of 218, 100.0 % |
 | mzd_prep | 313 of 319, 98.1 % | 188 of 196, 95.9 % |
 | mzd_sched | 72 of 74, 97.3 % | 140 of 142, 98.6 % |
 | mzd_top | 2 of 2, 100.0 % | none |
 | mzd_tree | 113 of 113, 100.0 % | 132 of 136, 97.1 % |
-| Total | 2,024 of 2,066, 98.0 % | 1,413 of 1,438, 98.3 % |
+| Total | 2,035 of 2,074, 98.1 % | 1,392 of 1,414, 98.4 % |
 
 ### Continuous Integration Time
 
@@ -689,7 +690,7 @@ yet built or a weakness that a test or a reading found.
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
 - The base rate of `make test-top-isolation_pivot` (three cells with a healthy fourth) fell from 0.1893 to 0.1860 vectors/cycle with the prep visit order of `doc/scheduling.rst` section 2.4. Both runs of that test moved together, so the cost stays at 0.0000 %, and the drop was not investigated.
 - No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
-- The LDPC decoder misses 13 line points and 3 branch points in `make coverage`. Six are default items of full case statements (the state machines of mzd_ldpc_banks, mzd_ldpc_core, mzd_ldpc_egress, mzd_ldpc_ingress and mzd_ldpc_ratedm, and the register write decode of mzd_ldpc_csr). The other ten are case items and if branches that leave a function through `return` (the numerator of mzd_ldpc_k0, `sat_app` of mzd_ldpc_cnu and the lifting size check of mzd_ldpc_ingress). Verilator 5.052 counts such an item as 0 even when it runs, as a small example built with `--coverage-line` showed. The LDPC line figure includes the 515 line points of the edge table ROM, all hit, and without them 196 of 209 line points (93.8 %) are hit.
+- The LDPC decoder misses 13 line points and 3 branch points in `make coverage`. Six are default items of full case statements (the state machines of mzd_ldpc_banks, mzd_ldpc_core, mzd_ldpc_egress, mzd_ldpc_ingress and mzd_ldpc_ratedm, and the register write decode of mzd_ldpc_csr). The other ten are case items and if branches that leave a function through `return` (the numerator of mzd_ldpc_k0, `sat_app` of mzd_ldpc_cnu and the lifting size check of mzd_ldpc_ingress). Verilator 5.052 counts such an item as 0 even when it runs, as a small example built with `--coverage-line` showed. More than two thirds of the LDPC line points belong to the edge table ROM (`mzd_ldpc_bg_rom`), and all of those are hit.
 - `dv/unit/ldpc_top/tb_ldpc_cover.sv` takes ITER_CAP from the register writes on the AXI4-Lite port at their write response, so a descriptor taken between a register update and its response would be scored against the old value. `unit:ldpc_top` changes ITER_CAP only while no descriptor is offered, and `unit:ldpc_accuracy` leaves it at its reset value.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
