@@ -64,7 +64,7 @@ targets are listed below.
 | `make test-corner-<build>-<test>` | one top-level test in a build corner, such as `make test-corner-8_16_32_4-throughput_k32`, built in `build/tb_<build>` |
 | `make test-system-loop` | the detector and the LDPC decoder in a closed loop (`doc/system.rst`), built in `build/system` |
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
-| `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
+| `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv` (detector) and `dv/unit/ldpc_top/tb_ldpc_cover.sv` (LDPC decoder). It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
 | `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
 | `make formal` | the 35 SymbiYosys tasks of "Formal Proofs" (proofs and covers of the detector at two or three cells, of the LDPC decoder at ZMAX 4), each printed with its kind and, for a bounded check, its depth |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
@@ -132,9 +132,10 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Cholesky interval | back to back, 96 vectors in 35 jobs, and 64 vectors with a job switch at every vector | 8.0000 and 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM and 256-QAM, 64 back-to-back vectors each | 8.00, 8.00, 16.00 cycles per vector | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111.0 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,024 of 2,066 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.3 % (1,413 of 1,438 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.1 % (2,035 of 2,074 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.4 % (1,392 of 1,414 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
+| Cover points of `dv/unit/ldpc_top/tb_ldpc_cover.sv` | the same data, from `unit:ldpc_top` and `unit:ldpc_accuracy` | 52 of 52 hit | every point hit | `make coverage` |
 | Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 detector tasks passed (174 s in the last whole `.ci/run`, six cores). Of the 10 decoder tasks, 9 passed and `ldpc_core/bmc_slots` failed as a known failure (237 s, two at a time, in `make formal FORMAL_TASKS="<the ten ldpc tasks>" MZD_JOBS=2`) | every task passes | `make formal` |
 | Mutants | one-line faults of `dv/mutants/mutants.tsv` | 33 of 33 of the detector and 15 of 15 of the LDPC decoder killed in the last whole `.ci/run`, and m55, added after it, killed by `MZD_MUTANTS=m55 make mutants` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
@@ -143,11 +144,12 @@ channels with variance 0.5 per real dimension. An accuracy tile that the model
 would flag PIVOT at the reset pivot floor is redrawn ("Manzini-MIMO Detector:
 Datapath", section 2.4).
 
-The coverage data comes from every test of `make test` except the known
-failure `unit:order/run-printed`, which writes no data, in the last whole
-`.ci/run` (six cores, see Continuous Integration Time). The table gives the
-figures of `make coverage` per unit. `mzd_engine` holds no statement block of
-its own, and the one of `mzd_top` belongs to its reset-window assertion.
+The coverage data comes from every test of `make test COVERAGE=1` except
+the known failure `unit:order/run-printed`, which writes no data, in a run
+with two jobs on six cores after the LDPC cover points were added. The table
+gives the figures of `make coverage` per unit. `mzd_engine` holds no statement
+block of its own, and the one of `mzd_top` belongs to its reset-window
+assertion.
 
 | Unit | Line points | Branch points |
 |---|---|---|
@@ -155,14 +157,14 @@ its own, and the one of `mzd_top` belongs to its reset-window assertion.
 | common (FIFO, RAM, arbiter, reset synchronizer) | 14 of 14, 100.0 % | 26 of 26, 100.0 % |
 | mzd_csr | 70 of 70, 100.0 % | 45 of 46, 97.8 % |
 | mzd_ingress | 92 of 94, 97.9 % | 102 of 104, 98.1 % |
-| LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 700 of 716, 97.8 % | 352 of 358, 98.3 % |
+| LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 711 of 724, 98.2 % | 331 of 334, 99.1 % |
 | mzd_llr | 76 of 77, 98.7 % | 115 of 116, 99.1 % |
 | mzd_order | 121 of 122, 99.2 % | 218 of 218, 100.0 % |
 | mzd_prep | 313 of 319, 98.1 % | 188 of 196, 95.9 % |
 | mzd_sched | 72 of 74, 97.3 % | 140 of 142, 98.6 % |
 | mzd_top | 2 of 2, 100.0 % | none |
 | mzd_tree | 113 of 113, 100.0 % | 132 of 136, 97.1 % |
-| Total | 2,024 of 2,066, 98.0 % | 1,413 of 1,438, 98.3 % |
+| Total | 2,035 of 2,074, 98.1 % | 1,392 of 1,414, 98.4 % |
 
 ### Continuous Integration Time
 
@@ -586,6 +588,7 @@ The decoder provides the following. Each item names the tests that exercise it.
 - Status with iterations, PARITY and CRC_OK (CRC24A, CRC24B, CRC16), hard bits, soft LLRs sat8(APP - CH) in the order of e_k, and the HARQ buffer, on a 256-bit stream with TDEST (`unit:ldpc_egress`).
 - Two banks passed from rate recovery to the core to the output in input order (`unit:ldpc_decode`).
 - Descriptor rules, the three errors of the interface document with a status packet in order, enable, offset, iteration cap, sticky status, interrupt and counters, reset in mid-block, and the header `sw/include/mzd_ldpc_regs.h` (`unit:ldpc_top`).
+- Cover points sampled at the ports of `mzd_ldpc_top` by `dv/unit/ldpc_top/tb_ldpc_cover.sv`, listed in `doc/verification.rst` section 7 (`unit:ldpc_top`, `unit:ldpc_accuracy`).
 - Register writes that honour WSTRB per byte and ignore address bits 1:0, as the detector's registers do (`unit:ldpc_top`).
 - Block errors on BPSK over AWGN within 1.1 times those of a floating-point layered offset min-sum decoder (`dv/model/ldpc_float.py`), for both graphs at a low and a high rate, and 1,200 noisy blocks through the ZMAX 32 build equal to the bit-true model (`unit:ldpc_accuracy`, "LDPC Decoder: Datapath" section 6).
 - Random packets at the top level over both base graphs, every lifting set, every rv, Ncb = N and below N, repetition, fillers, HARQ_IN, HARQ_OUT, SOFT_OUT, every CRC type, 1 to 31 iterations and early termination on and off, with the errors of the interface document interleaved, offset and iteration cap changed between packets, and random gaps and back-pressure on both streams (`unit:ldpc_random`).
@@ -610,7 +613,7 @@ which runs the ZMAX 32 build only. The table lists what they measured.
 | Decode path | 34 coded blocks per build, mixed options under input gaps and back-pressure, HARQ combining over two to four transmissions of different rv | every output beat equal | equal | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
-| Top level | 24 packets per build: every error between good blocks, with its STATUS bit, DISCARDED and interrupt checked as its status leaves, offset and iteration cap changed while the previous payload streams in, and every row of the register table. 61 more in the ZMAX 32 build: CTRL.ENABLE cleared under traffic, a 6,000-cycle output stall with the input busy, both graphs at all 23 lifting sizes up to 32, and a reset while a bank fills, decodes and drains, each followed by traffic | every output beat, counter and register equal, no port ready or valid in reset or in the two synchronizer cycles, the first access after each reset served | equal | `make test-unit-ldpc_top` |
+| Top level | 24 packets per build: every error between good blocks, with its STATUS bit, DISCARDED and interrupt checked as its status leaves, offset and iteration cap changed while the previous payload streams in, and every row of the register table. 66 more in the ZMAX 32 build: CTRL.ENABLE cleared under traffic, a 6,000-cycle output stall with the input busy, both graphs at all 23 lifting sizes up to 32, a reset while a bank fills, decodes and drains, each followed by traffic, and five blocks for cover points (rv 0 from a buffer below N, a clean first iteration, a CRC failure of each type) | every output beat, counter and register equal, no port ready or valid in reset or in the two synchronizer cycles, the first access after each reset served | equal | `make test-unit-ldpc_top` |
 | Partial writes | every writable register written with the strobe of byte 0 low, then with byte 0 alone | a byte without its strobe keeps its value, a W1C bit without its strobe stays set | see the run below | `make test-unit-ldpc_top` |
 | Block errors, bit-true / float, BG1 Z 32 m 46 E 2,112 (rate 1/3) | BPSK over AWGN, Es/N0 -3.8 / -3.6 / -3.4 dB, 600 / 1,200 / 4,000 blocks, 8 iterations with early termination, channel LLRs with a gain of 2 and OFFSET 4 | 215/208, 178/181, 155/165 | at most 1.1 x float, at least 100 float errors | `make test-unit-ldpc_accuracy` |
 | Block errors, bit-true / float, BG1 Z 32 m 4 E 768 (rate 11/12) | the same at 3.8 / 4.1 / 4.4 dB, 600 / 1,200 / 3,000 blocks | 263/266, 224/230, 168/158 | the same | `make test-unit-ldpc_accuracy` |
@@ -733,6 +736,8 @@ yet built or a weakness that a test or a reading found.
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
 - The base rate of `make test-top-isolation_pivot` (three cells with a healthy fourth) fell from 0.1893 to 0.1860 vectors/cycle with the prep visit order of `doc/scheduling.rst` section 2.4. Both runs of that test moved together, so the cost stays at 0.0000 %, and the drop was not investigated.
 - No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
+- The LDPC decoder misses 13 line points and 3 branch points in `make coverage`. Six are default items of full case statements (the state machines of mzd_ldpc_banks, mzd_ldpc_core, mzd_ldpc_egress, mzd_ldpc_ingress and mzd_ldpc_ratedm, and the register write decode of mzd_ldpc_csr). The other ten are case items and if branches that leave a function through `return` (the numerator of mzd_ldpc_k0, `sat_app` of mzd_ldpc_cnu and the lifting size check of mzd_ldpc_ingress). Verilator 5.052 counts such an item as 0 even when it runs, as a small example built with `--coverage-line` showed. More than two thirds of the LDPC line points belong to the edge table ROM (`mzd_ldpc_bg_rom`), and all of those are hit.
+- `dv/unit/ldpc_top/tb_ldpc_cover.sv` takes ITER_CAP from the register writes on the AXI4-Lite port at their write response, so a descriptor taken between a register update and its response would be scored against the old value. `unit:ldpc_top` changes ITER_CAP only while no descriptor is offered, and `unit:ldpc_accuracy` leaves it at its reset value.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
 - The error of the MMSE matrix grows with the condition number of the tile (about 6e-6 times the condition number, relative).
