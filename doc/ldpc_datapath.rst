@@ -197,7 +197,7 @@ columns in the order the previous layer writes them. It affects throughput
 only.
 
 5. Lane Shifters
-=========
+================
 
 Every lane shift of the decoder uses one zero-fill shifter,
 ``mzd_ldpc_shift``. Shifted down by s, output lane i takes input lane i + s.
@@ -223,7 +223,7 @@ rate recovery ``u_to_lane``   32        ZMAX       up by lane         segment to
 output ``u_from_lane``        ZMAX      32         down by lane       lanes of a segment to position 0
 output ``u_to_offset``        32        32         up by offset       segment to its offset in the beat
 ============================  ========  =========  =================  ===================================
-=======
+
 6. Accuracy
 ===========
 
