@@ -21,9 +21,11 @@ module mzd_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // ASAP7 register files, tiled across the width
   // ---------------------------------------------------------------------------
-  localparam int unsigned TileW = 64;
+  // The shallowest shape that holds the depth is taken, 32 x 46 below 33
+  // words because it costs less area per bit than 64 x 64.
+  localparam int unsigned TileW = (Depth <= 32) ? 46 : 64;
   localparam int unsigned Tiles = (Width + TileW - 1) / TileW;
-  localparam int unsigned TileDepth = (Depth <= 64) ? 64 : 128;
+  localparam int unsigned TileDepth = (Depth <= 32) ? 32 : ((Depth <= 64) ? 64 : 128);
   localparam int unsigned TileAddrW = $clog2(TileDepth);
 
   logic [Tiles*TileW-1:0] wide_wdata;
@@ -37,7 +39,19 @@ module mzd_ram_1r1w #(
   assign rd_data_o  = wide_rdata[Width-1:0];
 
   for (genvar t = 0; t < Tiles; t++) begin : g_tile
-    if (TileDepth == 64) begin : g_64
+    if (TileDepth == 32) begin : g_32
+      fakeregfile_32x46 u_macro (
+          .rclk     (clk_i),
+          .ren_in   (rd_en_i),
+          .raddr_in (tile_raddr),
+          .rdata_out(wide_rdata[t*TileW+:TileW]),
+          .wclk     (clk_i),
+          .wen_in   (wr_en_i),
+          .waddr_in (tile_waddr),
+          .wdata_in (wide_wdata[t*TileW+:TileW]),
+          .wmask_in ({TileW{1'b1}})
+      );
+    end else if (TileDepth == 64) begin : g_64
       fakeregfile_64x64 u_macro (
           .rclk     (clk_i),
           .ren_in   (rd_en_i),

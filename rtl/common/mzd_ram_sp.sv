@@ -20,6 +20,9 @@ module mzd_ram_sp #(
   // ---------------------------------------------------------------------------
   // ASAP7 macros
   // ---------------------------------------------------------------------------
+  // The 256-word shapes map one to one. Shallower arrays are tiled across the
+  // width from the 64-word or 128-word macro, and the top bits of the last
+  // tile are tied off.
   if (Depth == 256 && Width == 256) begin : g_macro_256x256
     fakeram7_256x256 u_macro (
         .clk    (clk_i),
@@ -38,6 +41,46 @@ module mzd_ram_sp #(
         .wd_in  (wdata_i),
         .rd_out (rdata_o)
     );
+  end else if (Depth <= 64) begin : g_tiles_64x256
+    localparam int unsigned TileW = 256;
+    localparam int unsigned Tiles = (Width + TileW - 1) / TileW;
+
+    logic [Tiles*TileW-1:0] wide_wdata;
+    logic [Tiles*TileW-1:0] wide_rdata;
+
+    assign wide_wdata = (Tiles * TileW)'(wdata_i);
+    assign rdata_o    = wide_rdata[Width-1:0];
+
+    for (genvar t = 0; t < Tiles; t++) begin : g_tile
+      fakeram7_64x256 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(6'(addr_i)),
+          .wd_in  (wide_wdata[t*TileW+:TileW]),
+          .rd_out (wide_rdata[t*TileW+:TileW])
+      );
+    end
+  end else if (Depth <= 128) begin : g_tiles_128x64
+    localparam int unsigned TileW = 64;
+    localparam int unsigned Tiles = (Width + TileW - 1) / TileW;
+
+    logic [Tiles*TileW-1:0] wide_wdata;
+    logic [Tiles*TileW-1:0] wide_rdata;
+
+    assign wide_wdata = (Tiles * TileW)'(wdata_i);
+    assign rdata_o    = wide_rdata[Width-1:0];
+
+    for (genvar t = 0; t < Tiles; t++) begin : g_tile
+      fakeram7_128x64 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(7'(addr_i)),
+          .wd_in  (wide_wdata[t*TileW+:TileW]),
+          .rd_out (wide_rdata[t*TileW+:TileW])
+      );
+    end
   end else begin : g_no_macro
     $error("mzd_ram_sp: no ASAP7 macro for this shape");
   end
