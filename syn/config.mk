@@ -26,19 +26,23 @@ export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
 export ADDER_MAP_FILE      =
 
-# The reciprocal square root seed table of mzd_chol is a 384 x 40 constant
-# ROM that maps to logic. Every RAM sits behind mzd_ram_sp and maps to a macro.
-export SYNTH_MEMORY_MAX_BITS = 20480
+# Two constant ROMs map to logic: the reciprocal square root seed table of
+# mzd_chol (384 x 40) and the edge table of the LDPC sequencer, which Yosys
+# reads as 1,024 words of up to 80 bits. Every RAM sits behind mzd_ram_sp or
+# mzd_ram_1r1w and maps to macros.
+export SYNTH_MEMORY_MAX_BITS = 81920
 
 export CORNERS             = WC BC
 export CORNER              = WC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                             $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+# The RAM wrappers of rtl/common map to these macros under MZD_ASAP7_MACROS.
+# syn/timing.tcl reads the same list of Liberty views.
+MZD_MACROS                 = fakeram7_256x256 fakeram_256x128 fakeram7_64x256 fakeram7_128x64 \
+                             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS     = $(foreach macro,$(MZD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(MZD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fake.*
 # The macro placer keeps the halo free on every side, also against the core
 # edge, where the port pins sit. The placement blockage stays at 2 um, so the

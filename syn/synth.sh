@@ -3,56 +3,56 @@
 # synth.sh : synthesize with the OpenROAD flow and time at the slow corner
 # =============================================================================
 # usage: [MZD_FILELIST=file.f] [MZD_PARAMS="Name value ..."] syn/synth.sh BUILD_DIR [TOP]
-# File list paths are relative to the repository, packages first. TOP mzd_top
-# runs the full build in parts, see the README.
+# File list paths are relative to the repository, packages first, and a top
+# named mzd_ldpc* reads rtl/mzd_ldpc.f. TOP mzd_top and TOP mzd_ldpc_top run
+# the full build in parts, see the README.
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
 top="${2:-mzd_top}"
-filelist="$(realpath "${MZD_FILELIST:-$root/rtl/mzd.f}")"
+case $top in
+  mzd_ldpc*) filelist="$root/rtl/mzd_ldpc.f" ;;
+  *)         filelist="$root/rtl/mzd.f" ;;
+esac
+filelist="$(realpath "${MZD_FILELIST:-$filelist}")"
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 
 # -----------------------------------------------------------------------------
-# Full build in parts
+# Full builds in parts
 # -----------------------------------------------------------------------------
-# The engines are identical, so one engine is synthesized once, unit by unit,
-# and the top is synthesized with mzd_engine as a black box. mzd_tree is split
-# the same way into its level stages and the rest. At most two parts run at
-# once, and a part starts only while MZD_FREE_GB of memory are available.
-# MZD_PARTS reruns some of the parts, and the sum reads the reports of all.
-if [ "$top" = mzd_top ] && [ -z "${MZD_BLACKBOXES:-}" ] && [ -z "${MZD_PARAMS:-}" ]; then
-  pkg="$root/rtl/pkg/mzd_pkg.sv"
-  engines=$(sed -n 's/.*num_engines *: *\([0-9]*\).*/\1/p' "$pkg" | head -1)
-  kmax=$(sed -n 's/.*k_max *: *\([0-9]*\).*/\1/p' "$pkg" | head -1)
-  ntmax=$(sed -n 's/.* NtMax *= *\([0-9]*\);.*/\1/p' "$pkg" | head -1)
-  [ -n "$engines" ] && [ -n "$kmax" ] && [ -n "$ntmax" ] || { echo "no default build in $pkg" >&2; exit 1; }
-  parts="$(printf 'mzd_tree_stage_%d ' $(seq 0 $((2 * ntmax - 1))))mzd_tree mzd_order mzd_chol mzd_top"
+# Each part is a unit with black boxes or parameters of its own, counted as
+# many times as the build holds it. At most two parts run at once, and a part
+# starts only while MZD_FREE_GB of memory are available. MZD_PARTS reruns some
+# of the parts, and the sum reads the reports of all.
+declare -A part_unit part_boxes part_params part_times
 
+run_parts() {
+  local part rtl
   for part in ${MZD_PARTS:-$parts}; do
     case " $parts " in *" $part "*) ;; *) echo "no part $part" >&2; exit 1 ;; esac
     while [ "$(jobs -rp | wc -l)" -ge 2 ]; do wait -n || true; done
     until [ "$(free -g | awk '/^Mem:/ {print $7}')" -ge "${MZD_FREE_GB:-8}" ]; do sleep 60; done
-    case $part in
-      mzd_tree_stage_*) unit=mzd_tree_stage_build part_env=(MZD_PARAMS="KMax $kmax Level ${part##*_}") ;;
-      mzd_tree)         unit=mzd_tree             part_env=(MZD_BLACKBOXES=mzd_tree_stage) ;;
-      mzd_top)          unit=mzd_top              part_env=(MZD_BLACKBOXES=mzd_engine) ;;
-      *)                unit=$part                part_env=() ;;
-    esac
     mkdir -p "$build/$part"
     rm -f "$build/$part"/{cells,timing,time,rtl}.rpt
     # last commit of rtl/, marked + with changes not committed
     rtl="$(git -C "$root" log -1 --format=%h -- rtl 2>/dev/null || true)"
     git -C "$root" diff --quiet HEAD -- rtl 2>/dev/null || rtl="$rtl+"
     echo "${rtl:-unknown}" >"$build/$part/rtl.rpt"
-    env "${part_env[@]}" MZD_HIERARCHICAL=0 /usr/bin/time -v -o "$build/$part/time.rpt" \
-      "$0" "$build/$part" "$unit" >"$build/$part.log" 2>&1 &
+    env MZD_BLACKBOXES="${part_boxes[$part]:-}" MZD_PARAMS="${part_params[$part]:-}" \
+      MZD_HIERARCHICAL=0 /usr/bin/time -v -o "$build/$part/time.rpt" \
+      "$0" "$build/$part" "${part_unit[$part]:-$part}" >"$build/$part.log" 2>&1 &
   done
   wait
+}
 
-  # Sum
-  printf '%-22s %10s %12s %10s %8s %9s  %-14s %s\n' part cells "area (um2)" "slack (ps)" \
-    "peak GB" "run time" rtl "worst path" | tee "$build/total.rpt"
-  awk -v engines="$engines" -v build="$build" -v parts="$parts" '
+# Sum
+sum_parts() {
+  local times=""
+  local part
+  for part in $parts; do times="$times ${part_times[$part]:-1}"; done
+  printf '%-24s %10s %12s %10s %7s %8s %9s  %-14s %s\n' part cells "area (um2)" "slack (ps)" \
+    macros "peak GB" "run time" rtl "worst path" | tee "$build/total.rpt"
+  awk -v build="$build" -v parts="$parts" -v times="$times" -v name="$1" '
     function field(file, pattern, column,   line, value, words) {
       value = ""
       while ((getline line < file) > 0) {
@@ -62,8 +62,17 @@ if [ "$top" = mzd_top ] && [ -z "${MZD_BLACKBOXES:-}" ] && [ -z "${MZD_PARAMS:-}
       if (value == "") { print "missing " pattern " in " file > "/dev/stderr"; exit 1 }
       return value
     }
+    function macros(file,   line, words, total) {
+      total = 0
+      while ((getline line < file) > 0) {
+        if (line ~ /^ +[0-9]+ +[0-9.E+-]+ +fake(ram|regfile)/) { split(line, words, " "); total += words[1] }
+      }
+      close(file)
+      return total
+    }
     BEGIN {
       count = split(parts, part, " ")
+      split(times, repeat, " ")
       worst = 1e9
       for (i = 1; i <= count; i++) {
         dir = build "/" part[i]
@@ -76,16 +85,56 @@ if [ "$top" = mzd_top ] && [ -z "${MZD_BLACKBOXES:-}" ] && [ -z "${MZD_PARAMS:-}
         peak = field(dir "/time.rpt", "Maximum resident set size", 6)
         wall = field(dir "/time.rpt", "Elapsed .wall clock.", 8)
         rtl = field(dir "/rtl.rpt", ".", 1)
-        times = (part[i] == "mzd_top") ? 1 : engines
+        rams = macros(dir "/cells.rpt")
+        times = repeat[i]
         label = (times > 1) ? part[i] " x " times : part[i]
-        printf "%-22s %10d %12.1f %10.1f %8.1f %9s  %-14s %s\n", label, cells * times, area * times,
-          slack, peak / 1048576, wall, rtl, path
+        printf "%-24s %10d %12.1f %10.1f %7d %8.1f %9s  %-14s %s\n", label, cells * times, area * times,
+          slack, rams * times, peak / 1048576, wall, rtl, path
         total_cells += cells * times
         total_area += area * times
+        total_rams += rams * times
         if (slack + 0 < worst) worst = slack + 0
       }
-      printf "%-22s %10d %12.1f %10.1f\n", "full build", total_cells, total_area, worst
+      printf "%-24s %10d %12.1f %10.1f %7d\n", name, total_cells, total_area, worst, total_rams
     }' | tee -a "$build/total.rpt" || { echo "a part failed, see $build/*.log" >&2; exit 1; }
+}
+
+# The engines are identical, so one engine is synthesized once, unit by unit,
+# and the top is synthesized with mzd_engine as a black box. mzd_tree is split
+# the same way into its level stages and the rest.
+if [ "$top" = mzd_top ] && [ -z "${MZD_BLACKBOXES:-}" ] && [ -z "${MZD_PARAMS:-}" ]; then
+  pkg="$root/rtl/pkg/mzd_pkg.sv"
+  engines=$(sed -n 's/.*num_engines *: *\([0-9]*\).*/\1/p' "$pkg" | head -1)
+  kmax=$(sed -n 's/.*k_max *: *\([0-9]*\).*/\1/p' "$pkg" | head -1)
+  ntmax=$(sed -n 's/.* NtMax *= *\([0-9]*\);.*/\1/p' "$pkg" | head -1)
+  [ -n "$engines" ] && [ -n "$kmax" ] && [ -n "$ntmax" ] || { echo "no default build in $pkg" >&2; exit 1; }
+  parts="$(printf 'mzd_tree_stage_%d ' $(seq 0 $((2 * ntmax - 1))))mzd_tree mzd_order mzd_chol mzd_top"
+  for part in $parts; do part_times[$part]=$engines; done
+  for level in $(seq 0 $((2 * ntmax - 1))); do
+    part_unit[mzd_tree_stage_$level]=mzd_tree_stage_build
+    part_params[mzd_tree_stage_$level]="KMax $kmax Level $level"
+  done
+  part_boxes[mzd_tree]=mzd_tree_stage
+  part_boxes[mzd_top]=mzd_engine
+  part_times[mzd_top]=1
+  run_parts
+  sum_parts "full build"
+  exit 0
+fi
+
+# The LDPC decoder of the default build: one check-node lane, counted ZMAX
+# times, the core with its lanes as black boxes, and the top with the core as
+# a black box.
+if [ "$top" = mzd_ldpc_top ] && [ -z "${MZD_BLACKBOXES:-}" ] && [ -z "${MZD_PARAMS:-}" ]; then
+  pkg="$root/rtl/ldpc/mzd_ldpc_pkg.sv"
+  zmax=$(sed -n 's/.*LdpcCfgDefault *= *.{zmax: *\([0-9]*\)}.*/\1/p' "$pkg" | head -1)
+  [ -n "$zmax" ] || { echo "no default build in $pkg" >&2; exit 1; }
+  parts="mzd_ldpc_cnu mzd_ldpc_core mzd_ldpc_top"
+  part_times[mzd_ldpc_cnu]=$zmax
+  part_boxes[mzd_ldpc_core]=mzd_ldpc_cnu
+  part_boxes[mzd_ldpc_top]=mzd_ldpc_core
+  run_parts
+  sum_parts "decoder, ZMAX $zmax"
   exit 0
 fi
 
