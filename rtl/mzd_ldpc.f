@@ -11,6 +11,7 @@ rtl/ldpc/mzd_ldpc_core.sv
 rtl/ldpc/mzd_ldpc_walk.sv
 rtl/ldpc/mzd_ldpc_k0.sv
 rtl/ldpc/mzd_ldpc_ratedm.sv
+rtl/ldpc/mzd_ldpc_crc.sv
 rtl/ldpc/mzd_ldpc_egress.sv
 rtl/ldpc/mzd_ldpc_banks.sv
 rtl/ldpc/mzd_ldpc_decode.sv

@@ -51,9 +51,6 @@ module mzd_ldpc_egress
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned CrcW = 24;
-  localparam logic [CrcW-1:0] Poly24a = 24'h864CFB;
-  localparam logic [CrcW-1:0] Poly24b = 24'h800063;
-  localparam logic [CrcW-1:0] Poly16 = 24'h001021;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -117,7 +114,7 @@ module mzd_ldpc_egress
   logic                           consume;
   logic                           chunk_last;
   logic                           pass_end;
-  logic           [     CrcW-1:0] crc_q;
+  logic           [     CrcW-1:0] remainder;
   logic                           crc_ok;
 
   // soft and HARQ sections
@@ -233,16 +230,6 @@ module mzd_ldpc_egress
   // puts (256 - K' mod 256) mod 256 zeros ahead of the bits, which leave the
   // remainder unchanged, so that every chunk it takes is whole.
   // ===========================================================================
-  function automatic logic [CrcW-1:0] crc_chunk(logic [CrcW-1:0] crc, logic [BeatW-1:0] chunk,
-                                                logic [CrcW-1:0] poly, int unsigned width);
-    for (int position = 0; position < BeatW; position++) begin
-      logic feedback;
-      feedback = crc[width-1] ^ chunk[position];
-      crc = ((crc << 1) ^ (feedback ? poly : '0)) & CrcW'((64'(1) << width) - 1);
-    end
-    return crc;
-  endfunction
-
   assign col_issue = ((state_q == StCrc && !error_block && desc_q.crc != CrcNone)
                       || state_q == StHard)
                      && col_bits_left_q != '0 && !col_valid_q && !chunk_ready;
@@ -278,13 +265,11 @@ module mzd_ldpc_egress
       col_bits_left_q <= '0;
       pack_q          <= '0;
       fill_q          <= '0;
-      crc_q           <= '0;
     end else if (state_q == StIdle && start_i) begin
       col_q           <= '0;
       col_bits_left_q <= k_of(desc_i.bg2, desc_i.z) - KW'(desc_i.fillers);
       pack_q          <= '0;
       fill_q          <= pad_bits;
-      crc_q           <= '0;
     end else if (status_push) begin
       col_q           <= '0;
       col_bits_left_q <= k_info_q;
@@ -302,18 +287,21 @@ module mzd_ldpc_egress
       end else if (consume) begin
         pack_q <= pack_q >> BeatW;
         fill_q <= chunk_ready ? fill_q - FillW'(BeatW) : '0;
-        if (state_q == StCrc) begin
-          unique case (desc_q.crc)
-            Crc24a:  crc_q <= crc_chunk(crc_q, pack_q[BeatW-1:0], Poly24a, 24);
-            Crc24b:  crc_q <= crc_chunk(crc_q, pack_q[BeatW-1:0], Poly24b, 24);
-            default: crc_q <= crc_chunk(crc_q, pack_q[BeatW-1:0], Poly16, 16);
-          endcase
-        end
       end
     end
   end
 
-  assign crc_ok = (desc_q.crc != CrcNone) && (crc_q == '0);
+  mzd_ldpc_crc u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(state_q == StIdle && start_i),
+      .valid_i(state_q == StCrc && consume),
+      .crc_i  (desc_q.crc),
+      .chunk_i(pack_q[BeatW-1:0]),
+      .crc_o  (remainder)
+  );
+
+  assign crc_ok = (desc_q.crc != CrcNone) && (remainder == '0);
 
   // ===========================================================================
   // Soft LLRs in the order of e_k, then the stored buffer in position order

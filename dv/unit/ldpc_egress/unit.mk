@@ -13,6 +13,7 @@ EGRESS_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
               rtl/common/mzd_ram_1r1w.sv \
               rtl/ldpc/mzd_ldpc_walk.sv \
               rtl/ldpc/mzd_ldpc_k0.sv \
+              rtl/ldpc/mzd_ldpc_crc.sv \
               rtl/ldpc/mzd_ldpc_egress.sv
 EGRESS_TB  := dv/unit/ldpc_egress/tb_ldpc_egress.sv
 CASE_GEN   := dv/unit/ldpc_egress/gen_egress_cases.py dv/unit/ldpc_ratedm/gen_ratedm_cases.py \
