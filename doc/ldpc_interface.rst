@@ -174,5 +174,6 @@ unit only; decoding finishes its block and waits. Results never depend on
 either.
 
 The reset clears every control state and loses any block in flight. While
-the internal reset is asserted, TREADY, TVALID and every AXI4-Lite ready
-and valid are low, and the first transfer after it is served.
+the internal reset is asserted and for one cycle after its release, TREADY,
+TVALID and every AXI4-Lite ready and valid are low, and the first transfer
+after that is served.

@@ -26,6 +26,10 @@ module mzd_ldpc_top
 );
 
   logic                         rst_n;
+  logic                         ports_open_q;
+  axis_in_req_t                 ingress_req;
+  axis_out_rsp_t                decode_rsp;
+  axil_req_t                    csr_req;
   logic                         enable;
   logic           [OffsetW-1:0] offset;
   logic           [  IterW-1:0] iteration_cap;
@@ -55,6 +59,45 @@ module mzd_ldpc_top
   );
 
   // ===========================================================================
+  // Port gate
+  // ===========================================================================
+  // The handshakes open one cycle after the internal reset is released, from
+  // a flop of their own, so that the reset tree drives no data path. Both
+  // sides of every handshake are gated, so no transfer is seen by one side
+  // only.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_open_q <= 1'b0;
+    end else begin
+      ports_open_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    ingress_req           = axis_in_req_i;
+    ingress_req.tvalid    = axis_in_req_i.tvalid && ports_open_q;
+    decode_rsp            = axis_out_rsp_i;
+    decode_rsp.tready     = axis_out_rsp_i.tready && ports_open_q;
+    csr_req               = axil_req_i;
+    csr_req.aw_valid      = axil_req_i.aw_valid && ports_open_q;
+    csr_req.w_valid       = axil_req_i.w_valid && ports_open_q;
+    csr_req.b_ready       = axil_req_i.b_ready && ports_open_q;
+    csr_req.ar_valid      = axil_req_i.ar_valid && ports_open_q;
+    csr_req.r_ready       = axil_req_i.r_ready && ports_open_q;
+
+    axis_in_rsp_o         = ingress_rsp;
+    axis_in_rsp_o.tready  = ingress_rsp.tready && ports_open_q;
+    axis_out_req_o        = decode_req;
+    axis_out_req_o.tvalid = decode_req.tvalid && ports_open_q;
+    axil_rsp_o            = csr_rsp;
+    axil_rsp_o.aw_ready   = csr_rsp.aw_ready && ports_open_q;
+    axil_rsp_o.w_ready    = csr_rsp.w_ready && ports_open_q;
+    axil_rsp_o.b_valid    = csr_rsp.b_valid && ports_open_q;
+    axil_rsp_o.ar_ready   = csr_rsp.ar_ready && ports_open_q;
+    axil_rsp_o.r_valid    = csr_rsp.r_valid && ports_open_q;
+  end
+
+  // ===========================================================================
   // Units
   // ===========================================================================
   mzd_ldpc_ingress #(
@@ -67,7 +110,7 @@ module mzd_ldpc_top
       .enable_i        (enable),
       .offset_i        (offset),
       .iteration_cap_i (iteration_cap),
-      .axis_req_i      (axis_in_req_i),
+      .axis_req_i      (ingress_req),
       .axis_rsp_o      (ingress_rsp),
       .job_valid_o     (job_valid),
       .job_desc_o      (job_desc),
@@ -95,7 +138,7 @@ module mzd_ldpc_top
       .beat_ready_o       (beat_ready),
       .length_error_i     (length_error),
       .axis_req_o         (decode_req),
-      .axis_rsp_i         (axis_out_rsp_i),
+      .axis_rsp_i         (decode_rsp),
       .status_valid_o     (status_valid),
       .status_error_o     (status_error),
       .status_failed_o    (status_failed),
@@ -109,7 +152,7 @@ module mzd_ldpc_top
   ) u_csr (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .axil_req_i         (axil_req_i),
+      .axil_req_i         (csr_req),
       .axil_rsp_o         (csr_rsp),
       .enable_o           (enable),
       .offset_o           (offset),
@@ -122,13 +165,6 @@ module mzd_ldpc_top
       .length_error_i     (length_error),
       .irq_o              (irq_o)
   );
-
-  // no port takes or presents a transfer while the logic behind it is in reset
-  always_comb begin
-    axis_in_rsp_o  = rst_n ? ingress_rsp : '0;
-    axis_out_req_o = rst_n ? decode_req : '0;
-    axil_rsp_o     = rst_n ? csr_rsp : '0;
-  end
 
   // ===========================================================================
   // Assertions

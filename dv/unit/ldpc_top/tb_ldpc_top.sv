@@ -267,7 +267,7 @@ module tb_ldpc_top;
     rst_n = 1'b1;
 
     // a register access in the first cycle after reset: the reset synchronizer
-    // holds the block two more cycles, so the access waits for it
+    // and the port gate hold the block three more cycles, so the access waits
     reg_expect(AxilAddrW'(RegId), IdValue, "ID");
     reg_expect(AxilAddrW'(RegBuild), ZMax, "BUILD");
     reg_expect(AxilAddrW'(RegOffset), mzd_ldpc_pkg::OffsetReset, "OFFSET after reset");
