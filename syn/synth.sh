@@ -62,9 +62,11 @@ sum_parts() {
       if (value == "") { print "missing " pattern " in " file > "/dev/stderr"; exit 1 }
       return value
     }
+    # the last block of the report, which holds the totals of a hierarchy
     function macros(file,   line, words, total) {
       total = 0
       while ((getline line < file) > 0) {
+        if (line ~ /^ +[0-9]+ +[0-9.E+]+ +cells$/) total = 0
         if (line ~ /^ +[0-9]+ +[0-9.E+-]+ +fake(ram|regfile)/) { split(line, words, " "); total += words[1] }
       }
       close(file)
@@ -199,5 +201,8 @@ fi
 MZD_NETLIST="$timed" MZD_TOP="$top" MZD_SDC="$root/syn/mzd.sdc" MZD_BOXES="$boxes" \
   sta -no_init -exit "$root/syn/timing.tcl" </dev/null | tee "$build/timing.rpt"
 cp "$build/reports/asap7/$top/base/synth_stat.txt" "$build/cells.rpt"
+awk '/^ +[0-9]+ +[0-9.E+]+ +cells$/ { total = 0 }
+     /^ +[0-9]+ +[0-9.E+-]+ +fake(ram|regfile)/ { total += $1 }
+     END { print "macros " total + 0 }' "$build/cells.rpt" | tee -a "$build/timing.rpt"
 grep -q '^worst slack' "$build/timing.rpt" || { echo "timing report incomplete" >&2; exit 1; }
 echo "run time ${SECONDS} s" | tee -a "$build/timing.rpt"
