@@ -45,6 +45,7 @@ lint:
 	$(foreach w,$(LAYOUT_WRAPPERS),slang --quiet -f $(RTL_F) syn/$(w).sv --top $(w) &&) true
 	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(LDPC_TOP)
 	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP)
+	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_build.sv --top mzd_ldpc_build -G ZMax=32
 
 # -----------------------------------------------------------------------------
 # Tests
