@@ -13,8 +13,8 @@ Liu, 2007), sections 3 and 4.
 The second block, `mzd_ldpc_top`, is a layered 5G NR LDPC decoder with rate
 recovery and HARQ soft combining, usable alone. Its extrinsic LLRs have the
 format of the detector's priors. It decodes and is tested end to end against
-a bit-true model (see LDPC Decoder below), and its synthesis, proofs and
-accuracy against floating point are still to come.
+a bit-true model and is synthesized at 320 MHz (see LDPC Decoder below). Its
+proofs and accuracy against floating point are still to come.
 
 ## Block Diagram
 
@@ -55,7 +55,7 @@ targets are listed below.
 
 | Command | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, and both on `mzd_ldpc_top` at ZMAX 384 |
+| `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, both on `mzd_ldpc_top` at ZMAX 384, and slang on `syn/mzd_ldpc_build.sv` at ZMAX 32 |
 | `make test` | every unit testbench, the top-level tests and the corner builds, then the tally, which names them `unit:<unit>`, `top:<test>` and `corner:<build>` |
 | `make test-unit-<unit>` | one unit testbench, such as `make test-unit-chol`, built in `build/unit/<unit>` |
 | `make test-top-<test>` | one top-level test, such as `make test-top-fairness`, built in `build/tb` |
@@ -65,7 +65,7 @@ targets are listed below.
 | `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
 | `make formal` | the 25 SymbiYosys tasks of "Formal Proofs" (proofs and covers at two or three cells) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
-| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_PARTS="<parts>"` to rerun some of them, `SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script) |
+| `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_PARTS="<parts>"` to rerun some of them, `SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script, `SYNTH_TOP=mzd_ldpc_top` for the LDPC decoder in parts, `SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` for the decoder whole at another ZMAX) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one, `PNR_PARAMS` for a wrapper's parameters), then the layout figures |
 | `make gatesim` | Icarus simulation of the netlist of `make synth SYNTH_BUILD=1_4_4_1` from unknown flip-flop values (`GATE_CASE=smoke_qpsk_small` for the longer case) |
 
@@ -224,8 +224,18 @@ takes no input delay. `syn/synth.sh` therefore writes each black box as a
 Liberty cell of its ports, without timing arcs, from the design that Yosys
 elaborated. The reset pin of a black box is left untimed, like the reset port.
 
+A RAM that is tiled into many macros shares its address and enables among
+them. Yosys leaves such a net with the single driver that ABC chose, because
+ABC does not see the macro pins, and before layout the net then shows up to
+3 ns of delay, which layout removes by buffering. `syn/timing.tcl` therefore
+splits every net that feeds more than 8 macro pins into a tree of BUFx4, each
+driving at most 8 pins, before timing. Tied nets are left alone. These
+buffers are not counted in the cells and area, and `timing.rpt` gives their
+number. No RAM of the detector has more than 4 macros, so its figures below
+are unchanged by the split.
+
 `syn/synth.sh` writes the sum to `build/synth_mzd_top/total.rpt`. For every
-part it gives the cells, area and worst slack, the peak memory and run time
+part it gives the cells, area, worst slack and RAM macros, the peak memory and run time
 that `/usr/bin/time -v` measured (`time.rpt` beside the part's reports), the
 last commit of `rtl/` that the part read, and the start and end point of the
 worst path.
@@ -305,20 +315,41 @@ batch sort.
 ### RAM Macros
 
 With `MZD_ASAP7_MACROS` defined, as `syn/config.mk` does, `mzd_ram_sp` is
-built from the single-port ASAP7 macros of the platform, and any other shape
-stops elaboration with `$error`. A Yosys read of the default build, which no
+built from the single-port ASAP7 macros of the platform and `mzd_ram_1r1w`
+from its register files, and any other shape stops elaboration with `$error`.
+A 256-word array maps one to one to `fakeram7_256x256` or `fakeram_256x128`.
+A shallower single-port array is tiled across its width from
+`fakeram7_64x256` (up to 64 words) or `fakeram7_128x64` (up to 128 words),
+and a 1R1W array from `fakeregfile_32x46`, `fakeregfile_64x64` or
+`fakeregfile_128x64`, the shallowest that holds it. The top bits of the last
+tile are tied off. A Yosys read of the default build, which no
 make target runs, found every array over 4,096 bits behind the wrapper, apart
 from the reciprocal square root seed table of `mzd_chol_rsqrt_rom` (384 x 40
 bits, one per engine), which is a constant table and maps to logic. The
 `8_16_32_4` corner was not scanned.
 
-The wrapper instances are listed below.
+The wrapper instances of the detector are listed below.
 
 | Instance | Macro | Count in the default build |
 |---|---|---|
 | Ingress banks (`mzd_ingress_banks`) | `fakeram7_256x256` | 4 |
 | Context RAM (`mzd_sched_ctx_ram`) | `fakeram7_256x256` | 4 |
 | Output buffer banks (`mzd_llr_buffer`) | `fakeram_256x128` | 4 |
+
+The wrapper instances of the LDPC decoder are listed below, with the macros
+of each build as `make synth` counted them.
+
+| Instance | Words x bits | Macro | ZMAX 384 | ZMAX 32 |
+|---|---|---|---|---|
+| APP, two banks (`mzd_ldpc_banks`, 1R1W) | 68 x ZMAX*10 | `fakeregfile_128x64` | 2 x 60 | 2 x 5 |
+| CH, two banks (`mzd_ldpc_banks`) | 66 x ZMAX*8 | `fakeram7_128x64` | 2 x 48 | 2 x 4 |
+| Records (`mzd_ldpc_core`) | 64 x ZMAX*36 | `fakeram7_64x256` | 54 | 5 |
+| Q words (`mzd_ldpc_core`, 1R1W) | 32 x ZMAX*11 | `fakeregfile_32x46` | 92 | 8 |
+| Total | | | 362 | 31 |
+
+The simulations of the decoder use the behavioral models of the wrappers. No
+simulation model of the shapes added for the decoder exists yet, so its
+macros are not simulated.
 
 The simulation models in `dv/models` keep the port names of the platform's
 Verilog views. A read returns the word one cycle later, with `rd_out` changing
@@ -609,6 +640,69 @@ the descriptor of the third block of a group to that of the fifth. With
 every option, BG1 is bound by the output and refill of the free bank (1,618
 output and 1,584 input beats) rather than by decoding.
 
+### Synthesis
+
+`make synth SYNTH_TOP=mzd_ldpc_top` synthesizes the default build (ZMAX 384)
+in three flat parts, in the way the detector is split (see Synthesis). The
+check-node lanes are identical, so `mzd_ldpc_cnu` is synthesized once and
+counted 384 times. The core is synthesized with its lanes as black boxes, and
+the top with the core as a black box, which leaves in the top part the
+ingress, rate recovery, banks, output and registers.
+`make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` synthesizes the
+ZMAX 32 build whole, with its hierarchy kept, through `syn/mzd_ldpc_build.sv`,
+which takes ZMAX as an integer. Every part is timed alone at the slow corner
+at 320 MHz before placement, with the macro nets split into buffer trees as
+described under Synthesis, and the sum of the parts is written to
+`build/synth_mzd_ldpc_top/total.rpt`.
+
+The table lists the parts and the whole ZMAX 32 build. Each row was printed
+by the command in its last column, on the RTL of the commit given.
+
+| Part | Cells | Area (um2) | Worst slack (ps) | Worst path | RAM macros | Peak memory (GB) | Run time | RTL | Command |
+|---|---|---|---|---|---|---|---|---|---|
+| `mzd_ldpc_cnu`, one lane, counted 384 times | 548,736 (1,429 per lane) | 69,144.2 | 169.5 | input `wr_slot_i` to output `app_o` | 0 | 0.4 | 14 s | 542262e | `make synth SYNTH_TOP=mzd_ldpc_top` |
+| `mzd_ldpc_core`, lanes as black boxes | 304,190 | 121,356.7 | 1,228.6 | register `s1_valid_q` to a lane's `old_load_i` | 146 | 1.7 | 16 min 12 s | 542262e | `make synth SYNTH_TOP=mzd_ldpc_top` |
+| `mzd_ldpc_top`, core as a black box | 252,483 | 93,900.8 | 702.0 | register `desc_q` of rate recovery to output `axis_in_rsp_o` | 216 | 2.9 | 20 min 21 s | 542262e | `make synth SYNTH_TOP=mzd_ldpc_top` |
+| Decoder, ZMAX 384, sum of the parts | 1,105,409 | 284,401.7 | 169.5 | | 362 | | | | `make synth SYNTH_TOP=mzd_ldpc_top` |
+| `mzd_ldpc_build`, ZMAX 32, whole | 135,151 | 30,175.8 | 747.4 | register `pos_q` of the rate recovery walk to output `axis_in_rsp_o` | 31 | 0.6 (Yosys log) | 4 min 25 s | 542262e | `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` |
+
+All parts and the ZMAX 32 build meet timing. The worst path of the lane part
+runs from its `wr_slot_i` input to its `app_o` output, so it carries both port
+budgets. Inside the core, the same logic runs from the write-back registers to
+the APP register of the inverse rotation. The worst paths of the core and top
+parts end at a black box or a port, where a part boundary charges the budget.
+Their worst register-to-register paths have 1,231.8 ps (core) and
+1,304.9 ps (top).
+
+Two paths were changed for timing. The CRC of the output folded 256 hard bits
+a cycle through the serial steps of the register, which synthesis mapped into
+a chain of about 70 XOR gates. `mzd_ldpc_crc` now forms each remainder bit as
+one XOR of a constant mask over the remainder and the chunk, computed at
+elaboration, and keeps the one-cycle update, so no latency changed. The ports
+of `mzd_ldpc_top` were gated by the synchronized reset, whose net reaches
+every flip-flop and is not buffered before layout. They are now gated by a
+flop of their own, one cycle after the reset is released (see
+`doc/ldpc_interface.rst`, section 7). `V mod Z` in `mzd_ldpc_seq` met timing
+as it was and was left alone. The table gives the slack of each path in the
+ZMAX 32 build, before the two changes (commit 122788c) and after them.
+
+| Path | Before (ps) | After (ps) | Make target |
+|---|---|---|---|
+| CRC, `pack_q` to the remainder register | -1,650.2 | 2,374.5 | `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` |
+| Reset synchronizer to the AXI4-Lite ports | -745.2 | 1,014.0 | the same |
+| `V mod Z`, fetch register to the edge register of `mzd_ldpc_seq` | 1,121.4 | unchanged | the same |
+
+In the core part before the macro nets were split, the read enable of the Q
+word RAM, one inverter driving 92 macro pins, left the part 1,212.3 ps short.
+The split adds 224 buffers on 20 nets in the core part and 364 buffers on 50
+nets in the top part, and none in the ZMAX 32 build.
+
+The flow's memory list (`mem.json`) of every part and of the ZMAX 32 build
+holds no array over 4,096 bits apart from the edge table of
+`mzd_ldpc_bg_rom`, which Yosys reads as 1,024 words of 76 bits. It is a
+constant table and maps to logic, so `syn/config.mk` raises
+`SYNTH_MEMORY_MAX_BITS` to 81,920.
+
 ## Release 1.0
 
 Release 1.0 is the block that this README and `doc/` describe: the default
@@ -633,7 +727,7 @@ figure.
 Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
-- The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
+- The LDPC decoder is synthesized and timed only before placement, in parts at ZMAX 384 and whole at ZMAX 32 (LDPC Decoder, Synthesis), and is not laid out. Its RAMs are tiled into 362 macros at ZMAX 384, and their shared address and enable nets meet timing only through the buffer trees that `syn/timing.tcl` adds before timing and layout would build. No simulation model of the macro shapes added for it exists, so no gate-level run covers it.
 - No formal proof covers the LDPC decoder (bank ownership, blocks in order, no read of a pending column, progress). Its assertions check these rules in simulation only (`a_fill_owner`, `a_core_owner`, `a_drain_owner` of `mzd_ldpc_banks`, `a_read_not_pending`, `a_record_stored_before_read` and `a_idle_empty` of `mzd_ldpc_core`).
 - No LDPC test resets the decoder in mid-block or stalls its output for long while the input stays busy.
 - The LDPC tests run a ZMAX 32 build, but no list of that build covers every lifting size up to 32. The core test covers every lifting set, and a size only where its random choice falls.
