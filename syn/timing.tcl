@@ -28,7 +28,7 @@ link_design $::env(MZD_TOP)
 # A RAM tiled into many macros shares its address and enables among them.
 # Yosys leaves such a net with the one driver that ABC chose, because ABC does
 # not see the macro pins, while layout buffers it. Each net that feeds more
-# than MacroGroup macro pins is therefore split into a tree of BUFx4, each
+# than macro_group macro pins is therefore split into a tree of BUFx4, each
 # driving at most macro_group pins, so that it is timed as after buffering.
 # Tied nets carry no timing and are left alone.
 set macro_group 8
