@@ -14,6 +14,7 @@ EGRESS_RTL := rtl/ldpc/mzd_ldpc_pkg.sv \
               rtl/ldpc/mzd_ldpc_shift.sv \
               rtl/ldpc/mzd_ldpc_walk.sv \
               rtl/ldpc/mzd_ldpc_k0.sv \
+              rtl/ldpc/mzd_ldpc_crc.sv \
               rtl/ldpc/mzd_ldpc_egress.sv
 EGRESS_TB  := dv/unit/ldpc_egress/tb_ldpc_egress.sv
 EGRESS_SVA := dv/formal/ldpc_egress/mzd_ldpc_egress_sva.sv
