@@ -17,7 +17,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang mzd_ldpc_pkg.sv mzd_fifo.sv mzd_ldpc_shift.sv mzd_ldpc_walk.sv mzd_ldpc_k0.sv mzd_ldpc_egress.sv formal_live.sv ldpc_egress_formal.sv --top ldpc_egress_formal
+read_slang mzd_ldpc_pkg.sv mzd_fifo.sv mzd_ldpc_shift.sv mzd_ldpc_walk.sv mzd_ldpc_k0.sv mzd_ldpc_crc.sv mzd_ldpc_egress.sv formal_live.sv ldpc_egress_formal.sv --top ldpc_egress_formal
 setundef -undriven -anyseq
 prep -top ldpc_egress_formal
 
@@ -27,6 +27,7 @@ rtl/common/mzd_fifo.sv
 rtl/ldpc/mzd_ldpc_shift.sv
 rtl/ldpc/mzd_ldpc_walk.sv
 rtl/ldpc/mzd_ldpc_k0.sv
+rtl/ldpc/mzd_ldpc_crc.sv
 rtl/ldpc/mzd_ldpc_egress.sv
 dv/formal/common/formal_live.sv
 dv/formal/ldpc_egress/ldpc_egress_formal.sv
