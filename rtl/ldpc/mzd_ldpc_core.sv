@@ -66,6 +66,8 @@ module mzd_ldpc_core
   logic           [     OpenW-1:0] open_q;
   logic                            issue;
   logic                            open_layer;
+  logic           [FinalSlots-1:0] slot_freeing;
+  logic                            slot_wait;
   logic                            rec_read;
 
   // read pipeline
@@ -84,6 +86,7 @@ module mzd_ldpc_core
   logic           [FinalSlots-1:0] wb_slot_q;
   logic           [FinalSlots-1:0] store_slot_q;
   logic           [FinalSlots-1:0] release_slot_q;
+  logic           [FinalSlots-1:0] slot_held_q;
   logic           [FinalSlots-1:0] slot_dirty_q;
   logic           [FinalSlots-1:0] slot_done_q;
   logic           [FinalSlots-1:0] slot_parity_q;
@@ -198,12 +201,21 @@ module mzd_ldpc_core
   );
 
   // ===========================================================================
-  // Issue: scoreboard, Q space and open layers
+  // Issue: scoreboard, Q space, open layers and record slots
   // ===========================================================================
+  // A last edge waits until the slot that its record will take is released,
+  // because a short layer can otherwise finalize over a record still read.
+  // The layer finalizes two cycles later, so a slot certain to be released by
+  // then counts as free. The store is certain unless this edge starts a layer,
+  // whose record read takes the RAM.
   assign open_layer = seq_edge.first;
+  assign slot_freeing = release_slot_q & (~slot_dirty_q | (open_layer ? '0 : store_slot_q))
+                        & (slot_done_q | (wb_last ? w1_slot_q : '0));
+  assign slot_wait = seq_edge.last && (|(alloc_q & slot_held_q & ~slot_freeing)
+                                       || (s1_valid_q && s1_q.last) || finalize);
   assign issue = (state_q == StRun) && !stop_q && seq_valid && !pending_q[seq_edge.col]
                  && (reserved_q < QCountW'(QDepth))
-                 && (!open_layer || open_q < OpenW'(LayersOpen));
+                 && (!open_layer || open_q < OpenW'(LayersOpen)) && !slot_wait;
   assign rec_read = issue && seq_edge.first && (seq_edge.iteration != '0);
 
   assign app_rd_en_o = issue;
@@ -345,6 +357,7 @@ module mzd_ldpc_core
       wb_slot_q      <= FinalSlots'(1);
       store_slot_q   <= FinalSlots'(1);
       release_slot_q <= FinalSlots'(1);
+      slot_held_q    <= '0;
       slot_dirty_q   <= '0;
       slot_done_q    <= '0;
       slot_parity_q  <= '0;
@@ -354,11 +367,14 @@ module mzd_ldpc_core
       wb_slot_q      <= FinalSlots'(1);
       store_slot_q   <= FinalSlots'(1);
       release_slot_q <= FinalSlots'(1);
+      slot_held_q    <= '0;
       slot_dirty_q   <= '0;
       slot_done_q    <= '0;
       slot_parity_q  <= '0;
       final_q        <= '0;
     end else begin
+      slot_held_q  <= (slot_held_q | (finalize ? alloc_q : '0))
+                      & ~(release_slot ? release_slot_q : '0);
       slot_dirty_q <= (slot_dirty_q | (finalize ? alloc_q : '0)) & ~(store ? store_slot_q : '0);
       slot_done_q  <= (slot_done_q | (wb_last ? w1_slot_q : '0))
                       & ~(release_slot ? release_slot_q : '0);
