@@ -27,7 +27,7 @@ cover: smtbmc yices
 [script]
 bmc: read_slang mzd_ldpc_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_ram_1r1w.sv mzd_ldpc_rotate.sv mzd_ldpc_shift.sv mzd_ldpc_cnu.sv mzd_ldpc_seq.sv mzd_ldpc_core.sv formal_live.sv ldpc_core_formal.sv --top ldpc_core_formal
 bmc_short: read_slang -D LDPC_FORMAL_SHORT_LAYERS mzd_ldpc_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_ram_1r1w.sv mzd_ldpc_rotate.sv mzd_ldpc_shift.sv mzd_ldpc_cnu.sv mzd_ldpc_seq.sv mzd_ldpc_core.sv formal_live.sv ldpc_core_formal.sv --top ldpc_core_formal
-bmc_slots: read_slang -G CheckSlots=1 mzd_ldpc_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_ram_1r1w.sv mzd_ldpc_rotate.sv mzd_ldpc_shift.sv mzd_ldpc_cnu.sv mzd_ldpc_seq.sv mzd_ldpc_core.sv formal_live.sv ldpc_core_formal.sv --top ldpc_core_formal
+bmc_slots: read_slang mzd_ldpc_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_ram_1r1w.sv mzd_ldpc_rotate.sv mzd_ldpc_shift.sv mzd_ldpc_cnu.sv mzd_ldpc_seq.sv mzd_ldpc_core.sv formal_live.sv ldpc_core_formal.sv --top ldpc_core_formal
 cover: read_slang -D LDPC_FORMAL_SHORT_LAYERS mzd_ldpc_pkg.sv mzd_fifo.sv mzd_ram_sp.sv mzd_ram_1r1w.sv mzd_ldpc_rotate.sv mzd_ldpc_shift.sv mzd_ldpc_cnu.sv mzd_ldpc_seq.sv mzd_ldpc_core.sv formal_live.sv ldpc_core_formal.sv --top ldpc_core_formal
 setundef -undriven -anyseq
 prep -top ldpc_core_formal

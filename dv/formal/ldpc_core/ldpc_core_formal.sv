@@ -4,9 +4,7 @@
 
 module ldpc_core_formal
   import mzd_ldpc_pkg::*;
-#(
-    parameter bit CheckSlots = 1'b0
-) (
+(
     input logic                        clk_i,
     input logic                        rst_ni,
     input logic                        start_i,
@@ -239,6 +237,7 @@ module ldpc_core_formal
         assert (u_dut.q_wr_ptr_q == u_dut.q_rd_ptr_q);
         assert (!u_dut.s1_valid_q && !u_dut.s2_valid_q);
         assert (!u_dut.w1_valid_q && !u_dut.w2_valid_q && !u_dut.w3_valid_q);
+        assert (u_dut.slot_held_q == '0);
         assert (u_dut.slot_dirty_q == '0 && u_dut.slot_done_q == '0);
         assert (u_dut.final_q == '0);
         assert (u_dut.alloc_q == 2'b01 && u_dut.wb_slot_q == 2'b01);
@@ -249,11 +248,7 @@ module ldpc_core_formal
       // a finalized record stays until it is stored and its write-back read it
       for (int slot = 0; slot < 2; slot++) begin
         if (finalize && final_slot[slot]) begin
-          if (CheckSlots) begin
-            assert (!slot_held_q[slot] || slot_free_now[slot]);
-          end else begin
-            assume (!slot_held_q[slot] || slot_free_now[slot]);
-          end
+          assert (!slot_held_q[slot] || slot_free_now[slot]);
         end
         if (store && store_slot[slot]) begin
           assert (slot_held_q[slot] && !slot_stored_q[slot]);
