@@ -186,9 +186,12 @@ W3       APP write, pending bit cleared
 The latency L from the read of a layer's last edge (S0) to the write of its
 first edge (W3) is 6 cycles. A read of a column whose write is pending stalls
 at S0 until the cycle after the write. Three layers can be open at once: the
-one being accumulated and two finalized records. The record of a layer is
-read from the record RAM at its first edge and stored after its last edge in
-a cycle that no layer start uses.
+one being accumulated and two finalized records. The last edge of a layer
+also stalls at S0 until the record slot it will take is released, which
+happens once the record in that slot has been stored and read for the last
+write-back edge of its layer. The record of a layer is read from the record
+RAM at its first edge and stored after its last edge in a cycle that no layer
+start uses.
 
 The edges of each layer are placed in the edge table in an order chosen by
 the table's generator with a cycle model of this pipeline. The order reads

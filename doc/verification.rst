@@ -1032,7 +1032,7 @@ only ports, apart from the output queue of the egress (``out_push``,
 * ``pending_q``, ``reserved_q``, ``open_q``, ``final_q``, ``q_wr_ptr_q``,
   ``q_rd_ptr_q``
 * ``alloc_q``, ``w1_slot_q``, ``wb_slot_q``, ``store_slot_q``,
-  ``release_slot_q``, ``slot_dirty_q``, ``slot_done_q``
+  ``release_slot_q``, ``slot_held_q``, ``slot_dirty_q``, ``slot_done_q``
 
 6.2 Assumptions
 ---------------
@@ -1049,9 +1049,6 @@ banks         a stage starts only on its ready output and ends only a stage it
 core          a block starts only while the core is idle, with Z of 2 to 4,
               4 to 46 layers and 1 to 31 iterations
 core          the edges of the sequencer model, as in section 6.1
-core          ``bmc`` and ``bmc_short`` only: a layer is finalized only into a
-              slot whose record has been stored and read by the last edge of
-              its write-back (section 6.5)
 egress        a block starts only while the unit is idle
 progress      a block starts only while the core is idle, on base graph 2 with
               4 layers, 1 iteration and Z of 2 to 4, any set
@@ -1105,7 +1102,7 @@ checkers.
      - ``mzd_ldpc_core_sva.sv``
    * - A layer is finalized only into a slot whose record has been stored and
        read by the last edge of its write-back
-     - ``ldpc_core/bmc_slots``
+     - ``ldpc_core/bmc``, ``ldpc_core/bmc_short``, ``ldpc_core/bmc_slots``
      - ``mzd_ldpc_core_sva.sv`` (``a_final_slot_free``)
    * - TVALID stays asserted, and TDATA, TDEST and TLAST stay stable, until
        TREADY, and the output queue is never written while full
@@ -1142,19 +1139,19 @@ wall-clock seconds on one core each.
 =============================  =====================  ==============  ========
 Task                           Kind                   Result          Time (s)
 =============================  =====================  ==============  ========
-``ldpc_banks/prove``           abc pdr, unbounded     PASS            9
-``ldpc_banks/cover``           cover, depth 24        PASS            1
-``ldpc_core/bmc``              abc bmc3, depth 23     PASS            194
-``ldpc_core/bmc_short``        abc bmc3, depth 27     PASS            125
-``ldpc_core/bmc_slots``        abc bmc3, depth 20     FAIL, step 16   7
-``ldpc_core/cover``            cover, depth 28        PASS            53
+``ldpc_banks/prove``           abc pdr, unbounded     PASS            5
+``ldpc_banks/cover``           cover, depth 24        PASS            0
+``ldpc_core/bmc``              abc bmc3, depth 23     PASS            148
+``ldpc_core/bmc_short``        abc bmc3, depth 27     PASS            79
+``ldpc_core/bmc_slots``        abc bmc3, depth 20     PASS            31
+``ldpc_core/cover``            cover, depth 28        PASS            34
 ``ldpc_egress/prove``          k-induction, length 4  PASS            3
-``ldpc_egress/cover``          cover, depth 20        PASS            5
-``ldpc_progress/bmc``          abc bmc3, depth 76     PASS            17
-``ldpc_progress/reach``        abc bmc3, depth 76     FAIL, expected  37
+``ldpc_egress/cover``          cover, depth 20        PASS            4
+``ldpc_progress/bmc``          abc bmc3, depth 76     PASS            13
+``ldpc_progress/reach``        abc bmc3, depth 76     FAIL, expected  30
 =============================  =====================  ==============  ========
 
-The ten tasks took 237 s with two at a time. The depths of ``ldpc_core/bmc``
+The ten tasks took 183 s with two at a time. The depths of ``ldpc_core/bmc``
 and ``ldpc_core/bmc_short`` were chosen as the deepest that finish in about
 three minutes, since each further cycle roughly doubles the time.
 
@@ -1176,6 +1173,8 @@ Task                        Fault in the copy                            Result
                                                                          column with a write pending
 ``ldpc_core/bmc_short``     write-back no longer waits for               FAIL at step 22, pop of the
                             ``continue_q``                               next iteration before its decision
+``ldpc_core/bmc_slots``     issue no longer waits on ``slot_wait``       FAIL at step 16, finalize into
+                                                                         a slot still held
 ``ldpc_banks/prove``        drain pointer turns at the drain start       FAIL at step 6
 ``ldpc_egress/prove``       a segment issues without room for the beat   induction step fails on the
                             it may close                                 queue room property
@@ -1184,29 +1183,35 @@ Task                        Fault in the copy                            Result
 6.5 Finding: a record slot taken before its write-back ends
 -----------------------------------------------------------
 
-``ldpc_core/bmc_slots`` fails at step 16 and is listed in
-``dv/known_failures.txt``. The case is listed below.
+Before the core checked for a free record slot, ``ldpc_core/bmc_slots``
+failed at step 16 on the case listed below.
 
-* Stimulus: a block starts one cycle after reset. Its layer 0 has 6 edges
-  and its layers 1 and 2 have 3 edges each, 12 distinct columns in all, read
-  one per cycle from step 3. Layer 0 is finalized into slot 0 at step 10 and
-  layer 1 into slot 1 at step 13, and each record is stored in the next
-  cycle.
+* Stimulus: a block started one cycle after reset. Its layer 0 had 6 edges
+  and its layers 1 and 2 had 3 edges each, 12 distinct columns in all, read
+  one per cycle from step 3. Layer 0 was finalized into slot 0 at step 10
+  and layer 1 into slot 1 at step 13, and each record was stored in the
+  next cycle.
 * Expected: layer 2 is finalized only after the write-back of layer 0 has
   read the record of slot 0 for its last edge.
-* Seen: layer 2 is finalized into slot 0 at step 16, while the write-back of
-  layer 0 is at its fifth edge. The last edge of layer 0 then takes its R_new from the
-  record of layer 2. ``final_q`` is 2 at that finalize, so the RTL assertion
-  ``a_slot_free_at_final`` fails in the same cycle.
+* Seen: layer 2 was finalized into slot 0 at step 16, while the write-back
+  of layer 0 was at its fifth edge. The last edge of layer 0 would then take
+  its R_new from the record of layer 2. ``final_q`` was 2 at that finalize,
+  and the RTL assertion ``a_slot_free_at_final`` failed in the same cycle.
 
-The issue rule limits the open layers to three but does not check that a
-slot is free when a layer's last edge is read, so the rule holds only while
-the write-back of a layer ends before the layer two places later is
-finalized. A short layer after a long one breaks it. Whether the orders of
-the edge table can reach the case is not proved, because the core proof
-replaces the table. ``bmc`` and ``bmc_short`` assume that the case does not
-occur, and every other property of the core is proved under that
-assumption.
+The issue rule limited the open layers to three but did not check that a
+slot was free when a layer's last edge was read. It held only while the
+write-back of a layer ended before the layer two places later was finalized,
+and a short layer after a long one broke it. The unit tests on the edge
+tables never fired the assertion, but the core proof replaces the table, and
+the edge order must not decide correctness.
+
+The core now holds the last edge of a layer at S0 (``slot_wait``) until the
+slot that the layer will take is released, or will be released within the
+two cycles before the finalize. The cycles per iteration printed by
+``make test-unit-ldpc_core`` are unchanged. ``bmc_slots`` passes, and it runs
+the same harness as ``bmc`` at the depth of the case. ``bmc`` and
+``bmc_short`` no longer assume that a finalized slot is free, so they prove
+the slot property together with the others.
 
 6.6 Not Proved
 --------------

@@ -13,7 +13,8 @@ and the shift value V of sets 0 to 7.
 
 The edges of each layer are placed in the order that the core reads and
 writes them. The order is chosen with a cycle model of the core and affects
-throughput only.
+throughput only, because the core itself stalls on pending columns and on
+record slots still in use.
 """
 
 import os

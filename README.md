@@ -135,7 +135,7 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,024 of 2,066 points) | 90 % | `make coverage` |
 | Branch coverage of `rtl/` | the same data | 98.3 % (1,413 of 1,438 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
-| Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 detector tasks passed (174 s in the last whole `.ci/run`, six cores). Of the 10 decoder tasks, 9 passed and `ldpc_core/bmc_slots` failed as a known failure (237 s, two at a time, in `make formal FORMAL_TASKS="<the ten ldpc tasks>" MZD_JOBS=2`) | every task passes | `make formal` |
+| Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 detector tasks passed (174 s in the last whole `.ci/run`, six cores). All 10 decoder tasks passed, `ldpc_progress/reach` by failing as expected (183 s, two at a time, in `make formal FORMAL_TASKS="<the ten ldpc tasks>" MZD_JOBS=2`) | every task passes | `make formal` |
 | Mutants | one-line faults of `dv/mutants/mutants.tsv` | 33 of 33 of the detector and 15 of 15 of the LDPC decoder killed in the last whole `.ci/run`, and m55, added after it, killed by `MZD_MUTANTS=m55 make mutants` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
@@ -703,7 +703,6 @@ yet built or a weakness that a test or a reading found.
 
 - The LDPC decoder has not been synthesized or laid out, so its timing at 320 MHz and its size are not known. Its forward and inverse rotators sit alone in one pipeline stage each, the Q and minima stage and the APP update stage each hold a 10-bit add with saturation and compares, and the CRC check folds 256 bits into the CRC in one cycle.
 - The formal proofs of the LDPC decoder (`doc/verification.rst` section 6) run at ZMAX 4. The banks and the output stream are proved without a bound, but the core is proved only to a depth of 23 cycles (27 on graphs of 3-edge layers, which reaches the second iteration), with its sequencer, lanes and RAMs replaced by models with free data, and its progress only for base graph 2 with 4 layers and 1 iteration. The edge table, the lane arithmetic, rate recovery, the CRC and the input stream are not proved.
-- The core can finalize a layer into the record slot of the layer two places earlier while the write-back of that layer still needs the record, when short layers follow a long one (for example 6, 3 and 3 edges on distinct columns). The issue rule limits the open layers to three but does not check for a free slot. `formal:ldpc_core/bmc_slots` fails on this case and is listed in `dv/known_failures.txt`. Whether the orders of the edge table reach it is not proved.
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
 - The LDPC decoder takes a stored HARQ value of -128 as -127, and its CRC_OK is 0 for a block without a CRC type.
 - The LDPC accuracy target is met only with channel LLRs scaled by 2 before the 8-bit input format (OFFSET 4). At their natural scale (`make ldpc-accuracy-gain1`, OFFSET 2) the bit-true model has 1.166, 1.121, 1.129 and 1.170 times the floating-point block errors at four of the six low-rate points. A floating-point decoder fed with the same quantized LLRs makes as many errors as the bit-true model, so the loss comes from the input step of 1/4 LLR and not from the widths inside the decoder. The gain that a source of LLRs, such as the detector, must apply is not specified in `doc/ldpc_interface.rst`.
