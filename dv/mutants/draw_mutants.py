@@ -33,9 +33,10 @@ UNIT_FILES = {
              "rtl/ldpc/mzd_ldpc_shift.sv", "rtl/ldpc/mzd_ldpc_rotate.sv"],
     "ldpc_ratedm": ["rtl/ldpc/mzd_ldpc_k0.sv", "rtl/ldpc/mzd_ldpc_ratedm.sv",
                     "rtl/ldpc/mzd_ldpc_walk.sv"],
-    "ldpc_egress": ["rtl/ldpc/mzd_ldpc_egress.sv"],
+    "ldpc_egress": ["rtl/ldpc/mzd_ldpc_crc.sv", "rtl/ldpc/mzd_ldpc_egress.sv"],
     "ldpc_top": ["rtl/ldpc/mzd_ldpc_banks.sv", "rtl/ldpc/mzd_ldpc_csr.sv",
-                 "rtl/ldpc/mzd_ldpc_decode.sv", "rtl/ldpc/mzd_ldpc_ingress.sv"],
+                 "rtl/ldpc/mzd_ldpc_decode.sv", "rtl/ldpc/mzd_ldpc_ingress.sv",
+                 "rtl/ldpc/mzd_ldpc_top.sv"],
 }
 
 # fixed operator list, tried in this order on a drawn line
