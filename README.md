@@ -352,17 +352,67 @@ of each build as `make synth` counted them.
 | Q words (`mzd_ldpc_core`, 1R1W) | 32 x ZMAX*11 | `fakeregfile_32x46` | 92 | 8 |
 | Total | | | 362 | 31 |
 
-The simulations of the decoder use the behavioral models of the wrappers. No
-simulation model of the shapes added for the decoder exists yet, so its
-macros are not simulated.
-
 The simulation models in `dv/models` keep the port names of the platform's
-Verilog views. A read returns the word one cycle later, with `rd_out` changing
-0.218 ns after the clock edge as the Liberty views give. Between reads `rd_out`
-holds, as in the behavioral model of `mzd_ram_sp`. The Liberty views say
-nothing about this, so gate-level simulation does not show whether the design
-depends on it. An unknown `ce_in`, or an unknown address or write enable while
-`ce_in` is high, fills the model with X.
+Liberty and LEF views. Each shape is a thin module on one shared model per
+kind, as listed below.
+
+| Macro | Model | Used by |
+|---|---|---|
+| `fakeram7_256x256` | `mzd_fakeram_model` | detector |
+| `fakeram_256x128` | `mzd_fakeram_model` | detector |
+| `fakeram7_64x256` | `mzd_fakeram_model` | LDPC decoder |
+| `fakeram7_128x64` | `mzd_fakeram_model` | LDPC decoder |
+| `fakeregfile_32x46` | `mzd_fakeregfile_model` | LDPC decoder |
+| `fakeregfile_64x64` | `mzd_fakeregfile_model` | none at ZMAX 384 or 32 |
+| `fakeregfile_128x64` | `mzd_fakeregfile_model` | LDPC decoder |
+
+A read returns the word one cycle later, with the read data changing
+0.218 ns after the clock edge as the Liberty views give. The single-port
+model writes on `ce_in` and `we_in` and reads on `ce_in` alone, and `rd_out`
+holds between reads, as in the behavioral model of `mzd_ram_sp`. The register
+file model has a write port on `wclk` and a read port on `rclk`, which the
+wrapper ties to one clock. It writes the bits of `wdata_in` whose `wmask_in`
+bit is 1 (the wrapper ties the mask high), and `rdata_out` holds while
+`ren_in` is low, as in the behavioral model of `mzd_ram_1r1w`. An unknown
+enable, or an unknown address while its enable is high, fills the whole
+array and the read data with X. Verilator has no X, so these cases only take
+effect in Icarus, as in the gate-level simulation.
+
+The Liberty views leave the following open, and the models choose as stated:
+
+- The read data between reads. Both models hold it. A copy of each model that
+  drives X on every cycle without a read also passes the macro test of the
+  decoder, so the decoder does not depend on the held value. For the detector
+  this was not tried, so its gate-level simulation does not show whether it
+  depends on the value.
+- A register file read of the word written on the same edge. The model
+  returns X in Icarus and the old word in Verilator, and `mzd_ram_1r1w`
+  asserts that its users never do it.
+- The polarity of `wmask_in`. The model takes 1 as write.
+
+The platform's Verilog views of `fakeregfile_64x64` and `fakeregfile_128x64`
+declare a single port (`clk`, `ce_in`, `we_in`, `addr_in`), which does not
+match their own Liberty and LEF views with separate read and write ports.
+The Verilog views also OR the new data into the old word, and the view of
+`fakeregfile_32x46` ignores its mask. The wrapper and the models follow the
+Liberty and LEF views, so the platform's Verilog views cannot stand in for the
+models.
+
+`make test-unit-ldpc_top` runs the 90 packets of its ZMAX 32 build a second
+time with `MZD_ASAP7_MACROS` defined and the models compiled in (target
+`run-macros`, 31 macros), so the tiling of both wrappers is simulated, and
+every output must equal the model as in the normal build. It passed, and it
+took 19 s to build and 15 s to run on two cores of the shared machine. The 24
+packets of the ZMAX 384 build on the models (362 macros) passed as well, but
+they took 67 s to build and 40 s to run, so they are left out of `make test`
+and run with
+`make -f dv/unit/ldpc_top/unit.mk BUILD=build/unit/ldpc_top run-macros-384`.
+The testbench sets no time unit, so the macro builds pass `--timescale 1ns/1ps`
+to keep the 0.218 ns read delay well inside its clock period of 2 ns.
+
+Two faults planted in copies of the wrappers failed the ZMAX 32 run: the read
+data of the Q word tiles in reverse order (1,766 failed beats) and bit 6 of
+the CH address dropped (91 failed beats).
 
 ### Layout
 
@@ -645,6 +695,7 @@ which runs the ZMAX 32 build only. The table lists what they measured.
 | Input LLRs per cycle | Z 384, 8 iterations, no early termination, blocks back to back (the last three of five), BG1 m 46 E 66Z and BG2 m 42 E 50Z, without options | 7.23 (3,504 cycles per block) and 7.89 (2,432) | at least 6 | `make test-unit-ldpc_decode` |
 | Input LLRs per cycle | the same with HARQ_IN, HARQ_OUT and SOFT_OUT | 6.31 (4,019 cycles per block) and 7.77 (2,471) | at least 6 | `make test-unit-ldpc_decode` |
 | Top level | 24 packets per build: every error between good blocks, with its STATUS bit, DISCARDED and interrupt checked as its status leaves, offset and iteration cap changed while the previous payload streams in, and every row of the register table. 66 more in the ZMAX 32 build: CTRL.ENABLE cleared under traffic, a 6,000-cycle output stall with the input busy, both graphs at all 23 lifting sizes up to 32, a reset while a bank fills, decodes and drains, each followed by traffic, and five blocks for cover points (rv 0 from a buffer below N, a clean first iteration, a CRC failure of each type) | every output beat, counter and register equal, no port ready or valid in reset or in the two synchronizer cycles, the first access after each reset served | equal | `make test-unit-ldpc_top` |
+| Top level on the macro models | the 90 packets of the ZMAX 32 build, with `MZD_ASAP7_MACROS` defined and the models of `dv/models` | every output beat, counter and register equal | equal | `make test-unit-ldpc_top` |
 | Partial writes | every writable register written with the strobe of byte 0 low, then with byte 0 alone | a byte without its strobe keeps its value, a W1C bit without its strobe stays set | see the run below | `make test-unit-ldpc_top` |
 | Block errors, bit-true / float, BG1 Z 32 m 46 E 2,112 (rate 1/3) | BPSK over AWGN, Es/N0 -3.8 / -3.6 / -3.4 dB, 600 / 1,200 / 4,000 blocks, 8 iterations with early termination, channel LLRs with a gain of 2 and OFFSET 4 | 215/208, 178/181, 155/165 | at most 1.1 x float, at least 100 float errors | `make test-unit-ldpc_accuracy` |
 | Block errors, bit-true / float, BG1 Z 32 m 4 E 768 (rate 11/12) | the same at 3.8 / 4.1 / 4.4 dB, 600 / 1,200 / 3,000 blocks | 263/266, 224/230, 168/158 | the same | `make test-unit-ldpc_accuracy` |
@@ -798,7 +849,7 @@ figure.
 Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
-- The LDPC decoder is synthesized and timed only before placement, in parts at ZMAX 384 and whole at ZMAX 32 (LDPC Decoder, Synthesis), and is not laid out. Its RAMs are tiled into 362 macros at ZMAX 384, and their shared address and enable nets meet timing only through the buffer trees that `syn/timing.tcl` adds before timing and layout would build. No simulation model of the macro shapes added for it exists, so no gate-level run covers it.
+- The LDPC decoder is synthesized and timed only before placement, in parts at ZMAX 384 and whole at ZMAX 32 (LDPC Decoder, Synthesis), and is not laid out. Its RAMs are tiled into 362 macros at ZMAX 384, and their shared address and enable nets meet timing only through the buffer trees that `syn/timing.tcl` adds before timing and layout would build. Its macro tiling is simulated on the models of `dv/models` at ZMAX 32 in `make test` and at ZMAX 384 only by `run-macros-384` of `dv/unit/ldpc_top/unit.mk`, and no gate-level run covers the decoder.
 - The formal proofs of the LDPC decoder (`doc/verification.rst` section 6) run at ZMAX 4. The banks and the output stream are proved without a bound, but the core is proved only to a depth of 23 cycles (27 on graphs of 3-edge layers, which reaches the second iteration), with its sequencer, lanes and RAMs replaced by models with free data, and its progress only for base graph 2 with 4 layers and 1 iteration. The edge table, the lane arithmetic, rate recovery, the CRC and the input stream are not proved.
 - The core can finalize a layer into the record slot of the layer two places earlier while the write-back of that layer still needs the record, when short layers follow a long one (for example 6, 3 and 3 edges on distinct columns). The issue rule limits the open layers to three but does not check for a free slot. `formal:ldpc_core/bmc_slots` fails on this case and is listed in `dv/known_failures.txt`. Whether the orders of the edge table reach it is not proved.
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
