@@ -45,6 +45,12 @@ VERILATOR_FLAGS += +define+MZD_CORNER +define+MZD_CELLS=$(word 1,$(CORNER_VALUES
                    +define+MZD_ENGINES=$(word 4,$(CORNER_VALUES))
 endif
 
+# MACROS=1 builds the RAM wrappers from the ASAP7 macro models
+MACROS ?= 0
+ifeq ($(MACROS),1)
+VERILATOR_FLAGS += +define+MZD_ASAP7_MACROS $(wildcard dv/models/*.sv)
+endif
+
 SIM      = $(BUILD)/obj/Vtb_top
 CASE_DIR = $(BUILD)/cases/$(TEST)
 

@@ -414,6 +414,12 @@ Two faults planted in copies of the wrappers failed the ZMAX 32 run: the read
 data of the Q word tiles in reverse order (1,766 failed beats) and bit 6 of
 the CH address dropped (91 failed beats).
 
+The detector's top-level testbench builds on the models with `MACROS=1`
+(`make -f dv/tb/tb.mk BUILD=build/tb_macros MACROS=1 TEST=<test> run`),
+outside `make test`. The tests `smoke_qpsk`, `corner_cases`, `multi_cell`,
+`reset_midtraffic` and `flush_reenable` passed in it. The build and the
+first test took 190 s on two cores.
+
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 for one unit at a time, from
