@@ -78,10 +78,14 @@ coverage:
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis
 # -----------------------------------------------------------------------------
-elab:
+# the detector, the LDPC decoder and its ZMAX 32 build
+ELAB_SCRIPTS := elab elab_ldpc elab_ldpc_z32
+
+elab: $(addprefix elab-,$(ELAB_SCRIPTS))
+
+elab-%:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	yosys -q -l $(BUILD)/elab/yosys_ldpc.log -s syn/elab_ldpc.ys
+	yosys -q -l $(BUILD)/elab/$*.log -s syn/$*.ys
 
 # -----------------------------------------------------------------------------
 # Formal
