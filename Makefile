@@ -35,16 +35,32 @@ LAYOUT_WRAPPERS := mzd_llr_build mzd_prep_build mzd_order_build mzd_tree_build m
 build_args = -GNumCells=$(word 1,$(subst _, ,$(1))) -GNrMax=$(word 2,$(subst _, ,$(1))) \
              -GKMax=$(word 3,$(subst _, ,$(1))) -GNumEngines=$(word 4,$(subst _, ,$(1)))
 
-lint:
+# the LDPC decoder at its default lifting size and in its ZMAX 32 build
+LDPC_ZMAXES := 32
+
+lint: lint-top $(addprefix lint-build-,$(BUILDS)) $(addprefix lint-wrapper-,$(LAYOUT_WRAPPERS)) \
+      lint-ldpc $(addprefix lint-ldpc-,$(LDPC_ZMAXES))
+
+lint-top:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
 	slang --quiet -f $(RTL_F) --top $(TOP)
-	$(foreach b,$(BUILDS),verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) syn/mzd_build.sv \
-	    --top-module mzd_build $(call build_args,$(b)) &&) true
-	$(foreach b,$(BUILDS),slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build \
-	    $(subst -G,-G ,$(call build_args,$(b))) &&) true
-	$(foreach w,$(LAYOUT_WRAPPERS),slang --quiet -f $(RTL_F) syn/$(w).sv --top $(w) &&) true
+
+lint-build-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) syn/mzd_build.sv --top-module mzd_build \
+	    $(call build_args,$*)
+	slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build $(subst -G,-G ,$(call build_args,$*))
+
+lint-wrapper-%:
+	slang --quiet -f $(RTL_F) syn/$*.sv --top $*
+
+lint-ldpc:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(LDPC_TOP)
 	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP)
+
+lint-ldpc-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) syn/mzd_ldpc_zmax_build.sv \
+	    --top-module mzd_ldpc_zmax_build +define+LDPC_ZMAX=$*
+	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_zmax_build.sv --top mzd_ldpc_zmax_build -D LDPC_ZMAX=$*
 
 # -----------------------------------------------------------------------------
 # Tests
