@@ -17,6 +17,9 @@ VERILATOR_FLAGS = --cc --exe --main --timing --assert -Wno-fatal -Wno-IMPURE \
                   --timescale 1ns/1ps +incdir+dv/tb -fno-inline --output-groups 0 \
                   $(COVERAGE_FLAGS)
 JOBS ?= $(shell nproc)
+# The design builds at -O1, which compiles its largest file in a third of the
+# time of -O2. The fairness test took as much CPU time at -O1 as at -O2.
+TB_OPT ?= -O1
 
 TB_SOURCES = dv/tb/mzd_axis_src_bfm.sv \
              dv/tb/tb_cover.sv \
@@ -60,7 +63,7 @@ $(SIM): $(TB_SOURCES) $(TB_INCLUDES) $(FLIST) $(shell sed -n 's/^\([^-+#].*\.sv\
 	mkdir -p $(BUILD)/obj
 	verilator $(VERILATOR_FLAGS) -f $(FLIST) $(TB_SOURCES) -Mdir $(BUILD)/obj -o Vtb_top
 	$(MAKE) -C $(BUILD)/obj -j $(JOBS) -f Vtb_top.mk -f $(CURDIR)/dv/tb/tb_opt.mk \
-	    OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 VM_PARALLEL_BUILDS=1 Vtb_top
+	    OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 VM_PARALLEL_BUILDS=1 Vtb_top
 
 cases:
 	$(PYTHON) dv/model/mzd_cases.py --case $(TEST) --out $(CASE_DIR)
