@@ -28,7 +28,7 @@ $(BUILD)/chol_tests.txt: dv/unit/chol/gen_chol.py
 $(BUILD)/Vtb_chol: $(SRCS)
 	mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
-	  $(COVERAGE_FLAGS) --top-module tb_chol -Mdir $(BUILD) -o Vtb_chol $(SRCS) >$(BUILD)/build.log 2>&1 \
+	  -CFLAGS -O0 $(COVERAGE_FLAGS) --top-module tb_chol -Mdir $(BUILD) -o Vtb_chol $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)
 
 # -----------------------------------------------------------------------------

@@ -20,5 +20,5 @@ $(BUILD)/mzd_regs.svh: sw/include/mzd_regs.h dv/unit/csr/mzd_regs_sv.c
 # IMPURE: the out-of-line bus tasks drive the testbench request
 $(BUILD)/Vtb_csr: $(SRCS) $(BUILD)/mzd_regs.svh
 	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-IMPURE -x-assign unique -x-initial unique \
-	  $(COVERAGE_FLAGS) +incdir+$(BUILD) --top-module tb_csr -Mdir $(BUILD) -o Vtb_csr $(SRCS) >$(BUILD)/build.log 2>&1 \
+	  -CFLAGS -O0 $(COVERAGE_FLAGS) +incdir+$(BUILD) --top-module tb_csr -Mdir $(BUILD) -o Vtb_csr $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

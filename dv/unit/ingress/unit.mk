@@ -24,7 +24,7 @@ INGRESS_BIN := $(BUILD)/obj/Vtb_mzd_ingress
 
 # IMPURE: the out-of-line step, sample and drive tasks touch testbench state
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-IMPURE \
-                   -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
+                   -x-assign unique -x-initial unique -CFLAGS -O0 $(COVERAGE_FLAGS)
 
 .PHONY: all run
 all: run

@@ -18,7 +18,7 @@ LLR_TB  := dv/unit/llr/tb_mzd_llr.sv \
 LLR_GEN := dv/unit/llr/gen_llr_vectors.py
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
-                   -x-assign unique -x-initial unique $(COVERAGE_FLAGS)
+                   -x-assign unique -x-initial unique -CFLAGS -O0 $(COVERAGE_FLAGS)
 
 .PHONY: all run
 all: run

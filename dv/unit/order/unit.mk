@@ -22,7 +22,7 @@ TB  := dv/unit/order/tb_order.sv
 SIM := $(BUILD)/obj/Vtb_order
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
-          $(COVERAGE_FLAGS) --top-module tb_order -Mdir $(BUILD)/obj
+          -CFLAGS -O0 $(COVERAGE_FLAGS) --top-module tb_order -Mdir $(BUILD)/obj
 
 .PHONY: all run run-printed vectors
 

@@ -21,5 +21,5 @@ $(BUILD)/prep_vectors.txt: dv/unit/prep/gen_prep_vectors.py
 $(BUILD)/Vtb_prep: $(SRCS)
 	mkdir -p $(BUILD)
 	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
-	  $(COVERAGE_FLAGS) --top-module tb_prep -Mdir $(BUILD) -o Vtb_prep $(SRCS) >$(BUILD)/build.log 2>&1 \
+	  -CFLAGS -O0 $(COVERAGE_FLAGS) --top-module tb_prep -Mdir $(BUILD) -o Vtb_prep $(SRCS) >$(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)

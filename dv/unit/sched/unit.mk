@@ -33,7 +33,7 @@ $(BUILD)/obj/Vtb_mzd_sched $(BUILD)/fairness/obj/Vtb_mzd_sched: $(SCHED_RTL) $(S
     dv/unit/sched/tb_mzd_sched_tests.svh
 	mkdir -p $(@D)
 	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
-	  $(COVERAGE_FLAGS) -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(@D) $(SCHED_RTL) $(SCHED_TB)
+	  -CFLAGS -O0 $(COVERAGE_FLAGS) -Idv/unit/sched --top-module tb_mzd_sched -Mdir $(@D) $(SCHED_RTL) $(SCHED_TB)
 
 run: $(BUILD)/obj/Vtb_mzd_sched
 	$(BUILD)/obj/Vtb_mzd_sched +verilator+rand+reset+2 $(call coverage_file,sched)

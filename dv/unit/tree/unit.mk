@@ -14,7 +14,7 @@ TB  := dv/unit/tree/tb_tree.sv
 GEN := dv/unit/tree/gen_tree.py dv/unit/tree/tree_model.py
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
-          --top-module tb_tree $(COVERAGE_FLAGS)
+          -CFLAGS -O0 --top-module tb_tree $(COVERAGE_FLAGS)
 
 .PHONY: run
 run: $(foreach k,$(KMAXES),run-k$(k))
