@@ -69,6 +69,9 @@ lint-ldpc-%:
 COVERAGE   ?= 0
 TEST_BUILD := $(BUILD)$(if $(filter 1,$(COVERAGE)),/cov)
 
+# one compiler cache for the tests and the mutant copies
+export MZD_CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 test:
 	COVERAGE=$(COVERAGE) bash dv/run_tests.sh $(TEST_BUILD) $(addprefix unit:,$(UNIT_TESTS)) \
 	    $(addprefix top:,$(TOP_TESTS)) $(EXTRA_TESTS)

@@ -21,6 +21,16 @@ jobs="${MZD_JOBS:-$((cores > 3 ? cores / 2 : 2))}"
 export COVERAGE="${COVERAGE:-0}"
 mkdir -p "$build/logs"
 
+# ccache where installed, so each build compiles the Verilator runtime and
+# the C++ of models it shares with an earlier build only once
+if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${MZD_CCACHE_DIR:-$(realpath -m "$build/ccache")}"
+  export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$PWD}"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
 log_of() {
   local kind="${2%%:*}" name="${2#*:}"
   echo "$1/logs/${kind}_${name//\//_}.log"
@@ -29,7 +39,7 @@ log_of() {
 run_one() {
   local build="$1" id="$2"
   local kind="${id%%:*}" name="${id#*:}"
-  local log
+  local log start=$SECONDS
   log=$(log_of "$build" "$id")
   local coverage=()
   if [ "$COVERAGE" = 1 ]; then
@@ -59,6 +69,7 @@ run_one() {
       $target >"$log" 2>&1
   fi
   echo $? >"$log.status"
+  echo $((SECONDS - start)) >"$log.seconds"
 }
 export -f log_of run_one
 
@@ -114,24 +125,39 @@ for id in "$@"; do
   esac
 done
 
-# the top-level binary builds once, alongside the unit tests
+# The top-level binary builds once, alongside the unit tests. Its tests queue
+# behind the units in the same pool and wait for the build there.
 if [ ${#tops[@]} -gt 0 ]; then
-  make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" COVERAGE="$COVERAGE" build \
-    >"$build/logs/top_build.log" 2>&1 &
-  top_build=$!
+  rm -f "$build/logs/top_build.status"
+  (
+    start=$SECONDS
+    make --no-print-directory -f dv/tb/tb.mk BUILD="$build/tb" COVERAGE="$COVERAGE" build \
+      >"$build/logs/top_build.log" 2>&1
+    status=$?
+    echo "top-level build took $((SECONDS - start)) s" >>"$build/logs/top_build.log"
+    echo $status >"$build/logs/top_build.status"
+  ) &
 fi
-printf '%s\n' "${units[@]}" | xargs -r -P "$jobs" -I{} bash -c 'for id in $1; do run_one "$0" "$id"; done' \
-  "$build" {}
-if [ ${#tops[@]} -gt 0 ]; then
-  if wait $top_build; then
-    printf '%s\n' "${tops[@]}" | xargs -r -P "$jobs" -I{} bash -c 'run_one "$0" "$1"' "$build" {}
-  else
-    for id in "${tops[@]}"; do
-      cp "$build/logs/top_build.log" "$build/logs/top_${id#top:}.log"
-      echo 1 >"$build/logs/top_${id#top:}.log.status"
-    done
-  fi
-fi
+
+run_job() {
+  local build="$1" id
+  shift
+  for id in "$@"; do
+    if [ "${id%%:*}" = top ]; then
+      while [ ! -s "$build/logs/top_build.status" ]; do sleep 2; done
+      if [ "$(cat "$build/logs/top_build.status")" != 0 ]; then
+        cp "$build/logs/top_build.log" "$(log_of "$build" "$id")"
+        echo 1 >"$(log_of "$build" "$id").status"
+        continue
+      fi
+    fi
+    run_one "$build" "$id"
+  done
+}
+export -f run_job
+
+printf '%s\n' "${units[@]}" "${tops[@]}" | xargs -r -P "$jobs" -I{} bash -c 'run_job "$0" $1' "$build" {}
+wait
 
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
 passed=0
@@ -140,7 +166,7 @@ known_failed=0
 for id in "$@"; do
   log=$(log_of "$build" "$id")
   if test_passed "$build" "$id"; then
-    echo "PASS $id"
+    echo "PASS $id ($(cat "$log.seconds" 2>/dev/null || echo '?') s)"
     grep '^FIGURE' "$log" | sed 's/^/    /'
     passed=$((passed + 1))
   elif echo "$known" | grep -qx "$id"; then
