@@ -48,14 +48,14 @@ def apply(copy_root, file_name, line_number, old, new):
     return True
 
 
-def build_env(build):
-    """Every copy builds the same testbench C++ apart from its mutated module,
-    so the C++ compiles go through ccache where it is installed, with paths
-    taken relative to each copy."""
+def build_env():
+    """The copies build with coverage, as make test COVERAGE=1 does, and share
+    its ccache folder (MZD_CCACHE_DIR), so only the C++ of the mutated module
+    compiles again."""
     env = dict(os.environ)
-    if shutil.which("ccache"):
-        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(build, "ccache"),
-                   CCACHE_BASEDIR=build, CCACHE_NOHASHDIR="1")
+    env["COVERAGE"] = "1"
+    if "MZD_CCACHE_DIR" in env:
+        env["MZD_CCACHE_DIR"] = os.path.abspath(env["MZD_CCACHE_DIR"])
     return env
 
 
@@ -78,7 +78,7 @@ def run_row(build, row, enabled, waived):
     log_path = os.path.join(copy_root, "mutant.log")
     try:
         with open(log_path, "w") as log:
-            result = subprocess.run(command, cwd=copy_root, stdout=log, env=build_env(build),
+            result = subprocess.run(command, cwd=copy_root, stdout=log, env=build_env(),
                                     stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
         print(f"TIMEOUT {identifier}: no kill, wall-clock limit reached", flush=True)
