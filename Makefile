@@ -41,26 +41,30 @@ LDPC_ZMAXES := 32
 lint: lint-top $(addprefix lint-build-,$(BUILDS)) $(addprefix lint-wrapper-,$(LAYOUT_WRAPPERS)) \
       lint-ldpc $(addprefix lint-ldpc-,$(LDPC_ZMAXES))
 
+# Each target runs slang after a failed Verilator lint as well, so one run
+# reports both.
 lint-top:
-	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
-	slang --quiet -f $(RTL_F) --top $(TOP)
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP); status=$$?; \
+	slang --quiet -f $(RTL_F) --top $(TOP) && exit $$status
 
 lint-build-%:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) syn/mzd_build.sv --top-module mzd_build \
-	    $(call build_args,$*)
-	slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build $(subst -G,-G ,$(call build_args,$*))
+	    $(call build_args,$*); status=$$?; \
+	slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build $(subst -G,-G ,$(call build_args,$*)) \
+	    && exit $$status
 
 lint-wrapper-%:
 	slang --quiet -f $(RTL_F) syn/$*.sv --top $*
 
 lint-ldpc:
-	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(LDPC_TOP)
-	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP)
+	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(LDPC_TOP); status=$$?; \
+	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP) && exit $$status
 
 lint-ldpc-%:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) syn/mzd_ldpc_zmax_build.sv \
-	    --top-module mzd_ldpc_zmax_build +define+LDPC_ZMAX=$*
-	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_zmax_build.sv --top mzd_ldpc_zmax_build -D LDPC_ZMAX=$*
+	    --top-module mzd_ldpc_zmax_build +define+LDPC_ZMAX=$*; status=$$?; \
+	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_zmax_build.sv --top mzd_ldpc_zmax_build -D LDPC_ZMAX=$* \
+	    && exit $$status
 
 # -----------------------------------------------------------------------------
 # Tests
