@@ -61,10 +61,9 @@ lint-ldpc:
 	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP) && exit $$status
 
 lint-ldpc-%:
-	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) syn/mzd_ldpc_zmax_build.sv \
-	    --top-module mzd_ldpc_zmax_build +define+LDPC_ZMAX=$*; status=$$?; \
-	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_zmax_build.sv --top mzd_ldpc_zmax_build -D LDPC_ZMAX=$* \
-	    && exit $$status
+	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) syn/mzd_ldpc_build.sv --top-module mzd_ldpc_build \
+	    -GZMax=$*; status=$$?; \
+	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_build.sv --top mzd_ldpc_build -G ZMax=$* && exit $$status
 
 # -----------------------------------------------------------------------------
 # Tests

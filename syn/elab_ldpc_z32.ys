@@ -1,8 +1,8 @@
 # =============================================================================
 # elab_ldpc_z32.ys : read the ZMAX 32 LDPC decoder and check it
 # =============================================================================
-read_slang -D LDPC_ZMAX=32 -f rtl/mzd_ldpc.f syn/mzd_ldpc_zmax_build.sv --top mzd_ldpc_zmax_build
-hierarchy -top mzd_ldpc_zmax_build
+read_slang -f rtl/mzd_ldpc.f syn/mzd_ldpc_build.sv --top mzd_ldpc_build -G ZMax=32
+hierarchy -top mzd_ldpc_build
 proc
 
 # no latches

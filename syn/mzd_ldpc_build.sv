@@ -1,17 +1,11 @@
 // =============================================================================
-// mzd_ldpc_zmax_build.sv : LDPC decoder with an integer lifting size
+// mzd_ldpc_build.sv : LDPC decoder with ZMAX as an integer
 // =============================================================================
 
-`ifndef LDPC_ZMAX
-`define LDPC_ZMAX 384
-`endif
-
-// Lint and elaboration cannot set the struct parameter from the command line,
-// so the lifting size of this build comes from the LDPC_ZMAX define.
-module mzd_ldpc_zmax_build
+module mzd_ldpc_build
   import mzd_ldpc_pkg::*;
 #(
-    parameter int unsigned ZMax = `LDPC_ZMAX
+    parameter int unsigned ZMax = 384
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
