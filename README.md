@@ -55,14 +55,14 @@ targets are listed below.
 
 | Command | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, and both on `mzd_ldpc_top` at ZMAX 384 |
+| `make lint` | Verilator `-Wall` and slang on the default build and on the `1_4_4_1` and `8_16_32_4` corners, slang on the layout wrappers of `syn/`, and both on `mzd_ldpc_top` at ZMAX 384 and on its ZMAX 32 build through `syn/mzd_ldpc_build.sv`. Each part is a target of its own (`lint-top`, `lint-build-<build>`, `lint-wrapper-<wrapper>`, `lint-ldpc`, `lint-ldpc-32`), so `make -k -j` runs them side by side |
 | `make test` | every unit testbench, the top-level tests and the corner builds, then the tally, which names them `unit:<unit>`, `top:<test>` and `corner:<build>` |
 | `make test-unit-<unit>` | one unit testbench, such as `make test-unit-chol`, built in `build/unit/<unit>` |
 | `make test-top-<test>` | one top-level test, such as `make test-top-fairness`, built in `build/tb` |
 | `make test-corner-<build>-<test>` | one top-level test in a build corner, such as `make test-corner-8_16_32_4-throughput_k32`, built in `build/tb_<build>` |
 | `make test COVERAGE=1` | the tests of `make test` built with `--coverage-line --coverage-user` in `build/cov`, one data folder per test |
 | `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv`. It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
-| `make elab` | Yosys reads the whole detector, then the whole LDPC decoder, and checks for latches, loops and driver faults |
+| `make elab` | Yosys reads the whole detector, then the whole LDPC decoder at ZMAX 384 and at ZMAX 32, and checks each flattened design for latches, loops and driver faults |
 | `make formal` | the 25 SymbiYosys tasks of "Formal Proofs" (proofs and covers at two or three cells) |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_PARTS="<parts>"` to rerun some of them, `SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script) |
@@ -164,41 +164,42 @@ its own, and the one of `mzd_top` belongs to its reset-window assertion.
 ### Continuous Integration Time
 
 The table gives the time of each stage of `.ci/run` on a clean clone with an
-empty HOME, limited to some cores with `taskset`, as printed by `.ci/run`.
-The run before the changes below is that of the previous release commit;
-the runs after them are of the commit that added the LDPC decoder's tests,
-before elab moved beside the tests. The six-core and the two-core runs after
-the changes ran at the same time on one machine of eight cores, and the
-six-core run shared its cores with a mutant comparison for about ten
-minutes. The run before the changes shared the machine with builds on its
-other six cores, and for a few minutes its own two cores with a lint and an
-elab of the LDPC decoder.
+empty HOME, limited to cores 0 and 1 with `taskset`, so that `nproc` reports
+2, as printed by `.ci/run`. The stages before the changes below are of the
+commit before them, run one by one with `make` on the same two cores, except
+its elab, which ran on the shared cores. The ZMAX 32 lint and elab moved to
+`syn/mzd_ldpc_build.sv` after the run and were then run alone. During both
+runs the other six cores carried other builds and tests and an ASAP7
+synthesis. The whole run was not measured on eight cores, because the other
+six were in use.
 
-| Stage | Before, 2 cores | After, 2 cores | After, 6 cores |
-|---|---|---|---|
-| `make lint` | 139 s | 208 s | 210 s |
-| `make test COVERAGE=1` | 5,071 s | 4,355 s | 1,739 s |
-| `make elab` | over 1,700 s, stopped | not finished when the run was stopped | 2,120 s |
-| `make coverage` | not reached | not reached | 3 s |
-| `make formal` | not reached | not reached | 174 s, 25 of 25 |
-| `make mutants` | not reached | not reached | about 880 s with the set-up, 48 killed and one row reported broken |
-| Total | over 115 min, stopped | over 115 min | 5,125 s (85 min), failed on the broken row |
+| Stage | Before, 2 cores | After, 2 cores |
+|---|---|---|
+| `make lint` | 208 s in an earlier run | 61 s, failed on `lint-ldpc-32` (see Known Issues) |
+| `make test COVERAGE=1` | 2,141 s | 1,373 s, 40 passed and the known failure |
+| `make elab` | stopped in its check pass after 22 min (2,120 s on six cores in an earlier run) | 257 s, beside the tests |
+| `make coverage` | 3 s in an earlier run | 1 s |
+| `make formal` | 180 s, 25 of 25 | 206 s, 25 of 25 |
+| `make mutants` | 592 s, 49 killed | 471 s, 49 killed |
+| Whole run | over 115 min in an earlier run, stopped | 2,112 s (35 min) |
 
-The changes keep every test case, measurement, proof and mutant. Verilator
-copies a task into each of its calls, so the per-cycle tasks of the ingress
-testbench, the bus tasks of the register testbench and the register, bus and
-record-check tasks of the top-level testbench are kept out of line. On four
-cores the ingress testbench then builds in 33 s instead of 390 s, the
-register testbench in 35 s instead of 446 s and the top-level testbench in
-182 s instead of 319 s, with unchanged logs. The test and mutant runners
-size their parallel jobs from the cores they may use, and the proof runner
-runs a task per core. The mutant copies compile through ccache: the eight
-mzd_chol mutants took 555 s on two cores with it and 695 s without. Elab, a
-single Yosys process, now runs beside the tests, so the runs after the
-changes do not yet show that gain. The broken row was a mutant whose line
-had moved to another file, and it left the table. Two cores stay far above
-the 100 minutes aimed at: the tests alone took 73 minutes and elab takes
-35.
+The changes keep every test case, measurement, proof and mutant, and every
+test log of the run after them matches the run before apart from build lines
+and times, as do the coverage figures. The check pass of Yosys copies a
+cell's whole port for every bit edge, so the flattened detector's buffers and
+multiplexers of up to 92,274 bits kept it busy for over half an hour.
+`make elab` now cuts them into slices of 64 bits (`syn/elab_slice.v`) before
+the check, which keeps every driver and bit edge, and a planted loop and a
+planted double driver through 200-bit cells are still reported. The
+detector's elab peaks at 3.9 GB. The unit testbenches of the detector, whose
+runs take seconds, compile at -O0, and the top-level testbench compiles the
+design at -O1 (`TB_OPT` in `dv/tb/tb.mk`), at which the fairness test took as
+much CPU time as at -O2. Every build goes through ccache in `build/ccache`,
+the mutant copies build with coverage like the tests and take every unchanged
+object from that cache, and the top-level tests start as soon as their build
+ends. On two cores the tests now take about two thirds of the run, and the
+five LDPC unit tests account for 846 s of the job times in their tally,
+mostly in the Verilator front end and the runs at ZMAX 384.
 
 ## Synthesis
 
@@ -654,7 +655,7 @@ yet built or a weakness that a test or a reading found.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
-- `.ci/run` takes over the half hour it aims at, and on two cores over the 100 minutes aimed at and the 120 minutes that CI allows. The last whole run, with the LDPC decoder's tests, took 85 min on six cores, 35 of them in `make elab`, a single Yosys process that now runs beside the tests. On two cores the tests alone took 73 minutes and the run was not finished at 115 minutes (see Continuous Integration Time). That six-core run failed in `make mutants` on one row whose line had moved to another file; the row left the table and the run was not repeated.
+- `.ci/run` took 35 min on two cores (see Continuous Integration Time), within the 100 minutes aimed at there. It was not measured on eight cores, so the half hour aimed at there is not shown. Its `make lint` fails on `lint-ldpc-32`, the ZMAX 32 build of the LDPC decoder under Verilator -Wall, because bits 8:6 of `seg_lane_q` in `mzd_ldpc_egress` are unused at that size.
 - No test sends whole packets against the credit count of mzd_ingress while the ring fills. `sched_job_size` of `make test-unit-sched` takes the input stall flag from its own model, and the ingress and top-level sources send beats on credit, so the ingress stall flag of a nearly full ring is checked only with no room left (review R2).
 - No run measures the block's rate at K = 32 with 256-QAM. `make test-unit-tree` (`rate_k32_256qam`) checks the tree interval of 32 cycles per vector for that case, taking its limit from the RTL's own interval function, and the corner test of K = 32 runs 64-QAM only (review R12).
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
