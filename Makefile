@@ -37,17 +37,35 @@ LAYOUT_WRAPPERS := mzd_llr_build mzd_prep_build mzd_order_build mzd_tree_build m
 build_args = -GNumCells=$(word 1,$(subst _, ,$(1))) -GNrMax=$(word 2,$(subst _, ,$(1))) \
              -GKMax=$(word 3,$(subst _, ,$(1))) -GNumEngines=$(word 4,$(subst _, ,$(1)))
 
-lint:
-	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
-	slang --quiet -f $(RTL_F) --top $(TOP)
-	$(foreach b,$(BUILDS),verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) syn/mzd_build.sv \
-	    --top-module mzd_build $(call build_args,$(b)) &&) true
-	$(foreach b,$(BUILDS),slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build \
-	    $(subst -G,-G ,$(call build_args,$(b))) &&) true
-	$(foreach w,$(LAYOUT_WRAPPERS),slang --quiet -f $(RTL_F) syn/$(w).sv --top $(w) &&) true
-	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(LDPC_TOP)
-	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP)
-	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_build.sv --top mzd_ldpc_build -G ZMax=32
+# the LDPC decoder at its default lifting size and in its ZMAX 32 build
+LDPC_ZMAXES := 32
+
+lint: lint-top $(addprefix lint-build-,$(BUILDS)) $(addprefix lint-wrapper-,$(LAYOUT_WRAPPERS)) \
+      lint-ldpc $(addprefix lint-ldpc-,$(LDPC_ZMAXES))
+
+# Each target runs slang after a failed Verilator lint as well, so one run
+# reports both.
+lint-top:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module $(TOP); status=$$?; \
+	slang --quiet -f $(RTL_F) --top $(TOP) && exit $$status
+
+lint-build-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) syn/mzd_build.sv --top-module mzd_build \
+	    $(call build_args,$*); status=$$?; \
+	slang --quiet -f $(RTL_F) syn/mzd_build.sv --top mzd_build $(subst -G,-G ,$(call build_args,$*)) \
+	    && exit $$status
+
+lint-wrapper-%:
+	slang --quiet -f $(RTL_F) syn/$*.sv --top $*
+
+lint-ldpc:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) --top-module $(LDPC_TOP); status=$$?; \
+	slang --quiet -f $(LDPC_F) --top $(LDPC_TOP) && exit $$status
+
+lint-ldpc-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(LDPC_F) syn/mzd_ldpc_build.sv --top-module mzd_ldpc_build \
+	    -GZMax=$*; status=$$?; \
+	slang --quiet -f $(LDPC_F) syn/mzd_ldpc_build.sv --top mzd_ldpc_build -G ZMax=$* && exit $$status
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -55,6 +73,9 @@ lint:
 # COVERAGE=1 builds every test with coverage in a folder of its own
 COVERAGE   ?= 0
 TEST_BUILD := $(BUILD)$(if $(filter 1,$(COVERAGE)),/cov)
+
+# one compiler cache for the tests and the mutant copies
+export MZD_CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 test:
 	COVERAGE=$(COVERAGE) bash dv/run_tests.sh $(TEST_BUILD) $(addprefix unit:,$(UNIT_TESTS)) \
@@ -89,10 +110,14 @@ coverage:
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis
 # -----------------------------------------------------------------------------
-elab:
+# the detector, the LDPC decoder and its ZMAX 32 build
+ELAB_SCRIPTS := elab elab_ldpc elab_ldpc_z32
+
+elab: $(addprefix elab-,$(ELAB_SCRIPTS))
+
+elab-%:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	yosys -q -l $(BUILD)/elab/yosys_ldpc.log -s syn/elab_ldpc.ys
+	yosys -q -l $(BUILD)/elab/$*.log -s syn/$*.ys
 
 # -----------------------------------------------------------------------------
 # Formal
