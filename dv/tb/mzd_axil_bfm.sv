@@ -16,6 +16,8 @@ module mzd_axil_bfm #(
   localparam int unsigned DataW = mzd_pkg::AxilDataW;
 
   int unsigned max_delay = 3;
+  // read data taken after random waits, as write responses are
+  bit          random_r_ready = 1'b0;
 
   logic             aw_valid = 1'b0;
   logic [AddrW-1:0] aw_addr = '0;
@@ -98,8 +100,11 @@ module mzd_axil_bfm #(
     ar_valid <= 1'b1;
     do @(posedge clk_i); while (!(ar_valid && rsp_i.ar_ready));
     ar_valid <= 1'b0;
-    r_ready <= 1'b1;
-    do @(posedge clk_i); while (!(rsp_i.r_valid && r_ready));
+    r_ready <= !random_r_ready || ($urandom_range(1) == 1);
+    do begin
+      @(posedge clk_i);
+      if (!(rsp_i.r_valid && r_ready)) r_ready <= !random_r_ready || ($urandom_range(3) != 0);
+    end while (!(rsp_i.r_valid && r_ready));
     data = rsp_i.r_data;
     resp = rsp_i.r_resp;
     r_ready <= 1'b0;

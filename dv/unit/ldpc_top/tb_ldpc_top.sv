@@ -761,6 +761,7 @@ module tb_ldpc_top;
     in_req  = '0;
     out_rsp = '0;
     void'($urandom(43));
+    u_axil.random_r_ready = 1'b1;
     if (!$value$plusargs("TEST=%s", test)) test = "packets";
     check_header();
     repeat (ResetCycles) @(negedge clk);
