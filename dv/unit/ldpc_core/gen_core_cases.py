@@ -103,6 +103,13 @@ def case_list(zmax, rng):
     # full-scale LLRs with the largest and no offset
     cases.append(("bg1_z32_full_scale_off7", 1, 32, 46, 10, 0, 7, 0.0, 20, 64.0, 0))
     cases.append(("bg2_z32_full_scale_off0", 2, 32, 42, 10, 0, 0, 0.0, 0, 64.0, 0))
+    # Four long layers stop in a later iteration. The first write of the next
+    # iteration is ready as soon as the last one of the stopping iteration
+    # leaves, so only the decision holds it back.
+    for graph in (1, 2):
+        for snr in (2.0, 3.0, 4.0, 5.0):
+            cases.append((f"bg{graph}_z{fit(16)}_m4_stop_{snr:.0f}db", graph, fit(16), 4, 20, 1, 2,
+                          snr, 0, 4.0, 0))
     return cases
 
 
