@@ -7,7 +7,8 @@
 Each mutant is applied to a copy of rtl/, dv/ and sw/ in the build folder and run
 against its test through dv/run_tests.sh, so any test id of make test can kill
 it. A mutant is killed when its test reports FAIL, an assertion
-fires or the testbench watchdog expires. A build error or a wall-clock time-out
+fires or the testbench watchdog expires. A row with a proof <id>.eqy beside the
+table is run through eqy instead, against a copy of the unchanged rtl/ in gold/. A build error or a wall-clock time-out
 is no kill and fails the run. A survivor fails the run unless waivers.tsv names
 it with a reason.
 """
@@ -74,6 +75,20 @@ def run_row(build, row, enabled, waived):
     if not apply(copy_root, file_name, int(line_number), old, new):
         print(f"BROKEN {identifier}: line '{old}' not found in {file_name}", flush=True)
         return "broken", identifier
+    # an equivalent mutant is shown so by its eqy proof instead of a test
+    proof = os.path.abspath(os.path.join("dv", "mutants", f"{identifier}.eqy"))
+    if os.path.exists(proof):
+        shutil.copytree("rtl", os.path.join(copy_root, "gold"))
+        with open(os.path.join(copy_root, "eqy.log"), "w") as log:
+            result = subprocess.run(["eqy", "-f", proof, "-d", "eqy"], cwd=copy_root, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
+        with open(os.path.join(copy_root, "eqy.log"), errors="replace") as handle:
+            proved = "DONE (PASS" in handle.read()
+        if result.returncode == 0 and proved:
+            print(f"EQUIVALENT {identifier} {unit}: proved by eqy", flush=True)
+            return "equivalent", identifier
+        print(f"SURVIVED {identifier} {unit}: eqy found no equivalence", flush=True)
+        return "survived", identifier
     command = ["bash", "dv/run_tests.sh", "--one", "build", test]
     log_path = os.path.join(copy_root, "mutant.log")
     try:
@@ -127,7 +142,8 @@ def main():
     broken = sum(1 for outcome, _ in outcomes if outcome == "broken")
     failures = [identifier for outcome, identifier in outcomes
                 if outcome in ("survived", "broken")]
-    print(f"mutants killed {killed}, survived {survived}, broken {broken}")
+    equivalent = sum(1 for outcome, _ in outcomes if outcome == "equivalent")
+    print(f"mutants killed {killed}, equivalent {equivalent}, survived {survived}, broken {broken}")
     sys.exit(1 if failures else 0)
 
 
