@@ -71,79 +71,82 @@ module mzd_ldpc_egress
   typedef logic [ZMax-1:0][LlrW-1:0] llr_word_t;
   typedef logic [BeatLlrs-1:0][LlrW-1:0] llr_beat_t;
 
-  state_e                         state_q;
+  state_e                          state_q;
   // verilator lint_off UNUSEDSIGNAL
   // the decoding fields are not used here
-  mzd_ldpc_desc_t                 desc_q;
+  mzd_ldpc_desc_t                  desc_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [    IterW-1:0] iterations_q;
-  logic                           parity_q;
-  logic                           desc_error_q;
-  logic                           length_error_q;
-  logic           [  ChWords-1:0] written_q;
-  logic                           error_block;
-  logic           [       KW-1:0] k_info_q;
-  logic           [     NcbW-1:0] gap_start_q;
-  logic           [     NcbW-1:0] gap_end_q;
-  logic           [  ChAddrW-1:0] gap_word_q;
-  logic           [     NcbW-1:0] k0_q;
-  logic           [  ChAddrW-1:0] k0_word_q;
-  logic                           status_push;
+  logic           [     IterW-1:0] iterations_q;
+  logic                            parity_q;
+  logic                            desc_error_q;
+  logic                            length_error_q;
+  logic           [   ChWords-1:0] written_q;
+  logic                            error_block;
+  logic           [        KW-1:0] k_info_q;
+  logic           [      NcbW-1:0] gap_start_q;
+  logic           [      NcbW-1:0] gap_end_q;
+  logic           [   ChAddrW-1:0] gap_word_q;
+  logic           [      NcbW-1:0] k0_q;
+  logic           [   ChAddrW-1:0] k0_word_q;
+  logic                            status_push;
 
   // output queue
-  logic                           out_push;
-  beat_t                          out_beat;
-  logic                           out_room;
-  logic           [OutCountW-1:0] out_count;
-  logic                           out_valid;
-  beat_t                          out_head;
+  logic                            out_push;
+  beat_t                           out_beat;
+  logic                            out_room;
+  logic           [ OutCountW-1:0] out_count;
+  logic                            out_valid;
+  beat_t                           out_head;
 
   // hard bit passes
-  logic           [     ColW-1:0] col_q;
-  logic           [       KW-1:0] col_bits_left_q;
-  logic                           col_issue;
-  logic                           col_valid_q;
-  logic           [       ZW-1:0] col_count_q;
-  logic           [    PackW-1:0] pack_q;
-  logic           [    FillW-1:0] fill_q;
-  logic           [     ZMax-1:0] hard;
-  logic           [    PackW-1:0] appended;
-  logic           [    FillW-1:0] pad_bits;
-  logic                           chunk_ready;
-  logic                           tail_ready;
-  logic                           consume;
-  logic                           chunk_last;
-  logic                           pass_end;
-  logic           [     CrcW-1:0] remainder;
-  logic                           crc_ok;
+  logic           [      ColW-1:0] col_q;
+  logic           [        KW-1:0] col_bits_left_q;
+  logic                            col_issue;
+  logic                            col_valid_q;
+  logic           [        ZW-1:0] col_count_q;
+  logic           [     PackW-1:0] pack_q;
+  logic           [     FillW-1:0] fill_q;
+  logic           [      ZMax-1:0] hard;
+  logic           [     PackW-1:0] appended;
+  logic           [     FillW-1:0] pad_bits;
+  logic                            chunk_ready;
+  logic                            tail_ready;
+  logic                            consume;
+  logic                            chunk_last;
+  logic                            pass_end;
+  logic           [      CrcW-1:0] remainder;
+  logic                            crc_ok;
 
   // soft and HARQ sections
-  logic                           walking;
-  logic                           walk_load;
-  logic           [     NcbW-1:0] load_pos;
-  logic           [  ChAddrW-1:0] load_word;
-  logic           [       EW-1:0] load_count;
-  logic           [  ChAddrW-1:0] word;
-  logic           [       ZW-1:0] lane;
-  logic           [     SrcW-1:0] offset;
-  logic           [     CntW-1:0] count;
-  logic                           beat_done;
-  logic                           section_done;
-  logic                           seg_issue;
-  logic                           seg_valid_q;
-  logic           [       ZW-1:0] seg_lane_q;
-  logic           [     SrcW-1:0] seg_offset_q;
-  logic           [     CntW-1:0] seg_count_q;
-  logic                           seg_beat_done_q;
-  logic                           seg_last_q;
-  logic                           seg_soft_q;
-  logic                           seg_written_q;
-  llr_word_t                      values;
-  llr_beat_t                      picked;
-  llr_beat_t                      placed;
-  llr_beat_t                      gather_q;
-  llr_beat_t                      merged;
-  logic           [ BeatLlrs-1:0] placed_mask;
+  logic                            walking;
+  logic                            walk_load;
+  logic           [      NcbW-1:0] load_pos;
+  logic           [   ChAddrW-1:0] load_word;
+  logic           [        EW-1:0] load_count;
+  logic           [   ChAddrW-1:0] word;
+  // verilator lint_off UNUSEDSIGNAL
+  // the walk counts lanes in ZW bits, of which a smaller ZMAX uses the low ones
+  logic           [        ZW-1:0] lane;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [      SrcW-1:0] offset;
+  logic           [      CntW-1:0] count;
+  logic                            beat_done;
+  logic                            section_done;
+  logic                            seg_issue;
+  logic                            seg_valid_q;
+  logic           [LaneShiftW-1:0] seg_lane_q;
+  logic           [      SrcW-1:0] seg_offset_q;
+  logic           [      CntW-1:0] seg_count_q;
+  logic                            seg_beat_done_q;
+  logic                            seg_last_q;
+  logic                            seg_soft_q;
+  logic                            seg_written_q;
+  llr_word_t                       values;
+  llr_beat_t                       picked;
+  llr_beat_t                       placed;
+  llr_beat_t                       gather_q;
+  llr_beat_t                       merged;
+  logic           [  BeatLlrs-1:0] placed_mask;
 
   // ===========================================================================
   // Block
@@ -359,7 +362,7 @@ module mzd_ldpc_egress
 
   always_ff @(posedge clk_i) begin
     if (seg_issue) begin
-      seg_lane_q      <= lane;
+      seg_lane_q      <= LaneShiftW'(lane);
       seg_offset_q    <= offset;
       seg_count_q     <= count;
       seg_beat_done_q <= beat_done;
@@ -399,7 +402,7 @@ module mzd_ldpc_egress
       .ShiftW  (LaneShiftW),
       .Up      (1'b0)
   ) u_from_lane (
-      .shift_i(LaneShiftW'(seg_lane_q)),
+      .shift_i(seg_lane_q),
       .data_i (values),
       .data_o (picked)
   );
