@@ -346,7 +346,8 @@ gives them, because those runs were not repeated.
 ===============
 
 The plan of the LDPC decoder was reviewed in the same way. The table lists
-its findings, L1 to L8, with the tests of the decoder's unit testbenches.
+its findings, L1 to L8, with the tests of the decoder's unit testbenches. L9 was
+found later by a proof of the core.
 
 .. list-table::
    :header-rows: 1
@@ -444,6 +445,23 @@ its findings, L1 to L8, with the tests of the decoder's unit testbenches.
      - Minor
      - Every array over 4,096 bits sits behind ``mzd_ram_sp`` or
        ``mzd_ram_1r1w``, which map to the platform's macros.
-     - No synthesis or layout of the decoder has run, so the macro counts
-       are not measured.
-     - Open.
+     - ``make synth SYNTH_TOP=mzd_ldpc_top`` counts 362 macros at ZMAX 384
+       (APP 120, CH 96, records 54, Q words 92), and
+       ``make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"`` counts
+       31 at ZMAX 32. ``make test-unit-ldpc_top`` (``run-macros``) decodes on
+       the macro models at ZMAX 32. No layout of the decoder has run.
+     - Counted and simulated. Layout open.
+   * - L9
+     - Found later by the core proof. Layer 0 has 6 edges and layers 1 and 2
+       have 3, on distinct columns. Layer 2 is finalized into the record slot
+       of layer 0 while the write-back of layer 0 still reads it, because the
+       issue rule counts open layers but not free slots.
+     - Serious
+     - The last edge of a layer waits at issue while the slot it will take is
+       held. The real edge tables never reached the case in simulation, so
+       the cycles per iteration are unchanged.
+     - ``make formal``: ``ldpc_core/bmc_slots``, ``ldpc_core/bmc`` and
+       ``ldpc_core/bmc_short`` assert ``a_slot_free_at_final`` on any edge
+       table. ``make test-unit-ldpc_core`` prints 434.6 and 305.8 cycles per
+       iteration.
+     - Fixed and proved to depth 23 and 27.
