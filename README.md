@@ -67,7 +67,7 @@ targets are listed below.
 | `make coverage` | merges the data of `make test COVERAGE=1` and prints line and branch coverage of `rtl/` per unit and in total, then the cover points of `dv/tb/tb_cover.sv` (detector) and `dv/unit/ldpc_top/tb_ldpc_cover.sv` (LDPC decoder). It fails below 90 % of lines or branches, on a cover point not hit, or when data is missing. |
 | `make elab` | Yosys reads the whole detector, then the whole LDPC decoder at ZMAX 384 and at ZMAX 32, and checks every module of each for latches, combinational loops and driver faults |
 | `make formal` | the 35 SymbiYosys tasks of "Formal Proofs" (proofs and covers of the detector at two or three cells, of the LDPC decoder at ZMAX 4), each printed with its kind and, for a bounded check, its depth |
-| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test, or proved equivalent by eqy where a proof `dv/mutants/<id>.eqy` stands beside the table. Survivors with a reason are listed in `dv/mutants/waivers.tsv` |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_PARTS="<parts>"` to rerun some of them, `SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script, `SYNTH_TOP=mzd_ldpc_top` for the LDPC decoder in parts, `SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` for the decoder whole at another ZMAX) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one, `PNR_PARAMS` for a wrapper's parameters), then the layout figures |
 | `make gatesim` | Icarus simulation of the netlist of `make synth SYNTH_BUILD=1_4_4_1` from unknown flip-flop values (`GATE_CASE=smoke_qpsk_small` for the longer case) |
@@ -858,6 +858,9 @@ yet built or a weakness that a test or a reading found.
 
 - The LDPC decoder is synthesized and timed only before placement, in parts at ZMAX 384 and whole at ZMAX 32 (LDPC Decoder, Synthesis), and is not laid out. Its RAMs are tiled into 362 macros at ZMAX 384, and their shared address and enable nets meet timing only through the buffer trees that `syn/timing.tcl` adds before timing and layout would build. Its macro tiling is simulated on the models of `dv/models` at ZMAX 32 in `make test` and at ZMAX 384 only by `run-macros-384` of `dv/unit/ldpc_top/unit.mk`, and no gate-level run covers the decoder.
 - The formal proofs of the LDPC decoder (`doc/verification.rst` section 6) run at ZMAX 4. The banks and the output stream are proved without a bound, but the core is proved only to a depth of 23 cycles (27 on graphs of 3-edge layers, which reaches the second iteration), with its sequencer, lanes and RAMs replaced by models with free data, and its progress only for base graph 2 with 4 layers and 1 iteration. The edge table, the lane arithmetic, rate recovery, the CRC and the input stream are not proved.
+- Mutant m57 of `mzd_ldpc_core` survives and is waived (`dv/mutants/waivers.tsv`). It leaves `continue_q` set after the first write of an iteration, so a write of iteration i + 2 could leave before the decision on i + 1. That needs the first edge of layer 0 finalized within a cycle of the last write of the stopping iteration. No block of `unit:ldpc_core` reaches that timing, including eight blocks of four layers that stop in iterations 3 to 7, and the core proofs end before a third iteration, so neither a test nor a proof shows whether the standard's tables can reach it.
+- `unit:ldpc_random` does not instantiate the cover module `tb_ldpc_cover.sv`, so its packets add nothing to the decoder's cover points, which `unit:ldpc_top` and `unit:ldpc_accuracy` hit.
+- The synthesis rows of the decoder at ZMAX 384 were run before the record slot check of `mzd_ldpc_core`, the k0 start condition and the lane register width of `mzd_ldpc_egress`, and were not run again.
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
 - The LDPC decoder takes a stored HARQ value of -128 as -127, and its CRC_OK is 0 for a block without a CRC type.
 - The LDPC accuracy target is met only with channel LLRs scaled by 2 before the 8-bit input format (OFFSET 4). At their natural scale (`make ldpc-accuracy-gain1`, OFFSET 2) the bit-true model has 1.166, 1.121, 1.129 and 1.170 times the floating-point block errors at four of the six low-rate points. A floating-point decoder fed with the same quantized LLRs makes as many errors as the bit-true model, so the loss comes from the input step of 1/4 LLR and not from the widths inside the decoder. The gain that a source of LLRs, such as the detector, must apply is not specified in `doc/ldpc_interface.rst`.
