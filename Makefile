@@ -21,7 +21,7 @@ EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness corner:1_4_4_1 cor
 # detector and LDPC decoder together, in dv/system
 SYSTEM_TESTS := loop
 
-.PHONY: all lint test coverage elab formal synth pnr gatesim mutants clean ldpc-accuracy-gain1
+.PHONY: all lint test coverage elab formal synth pnr gatesim gatesim-ldpc mutants clean ldpc-accuracy-gain1
 
 all: lint test elab
 
@@ -198,6 +198,25 @@ gatesim:
 	test -s $(GATE_DIR)/tb_gate.vvp
 	vvp -n $(GATE_DIR)/tb_gate.vvp +CASE_DIR=$(GATE_DIR)/cases/$(GATE_CASE) | tee $(GATE_DIR)/gatesim.log
 	grep -q '^PASS' $(GATE_DIR)/gatesim.log
+
+# ZMAX 32 decoder, from make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"
+LDPC_GATE_DIR     = $(BUILD)/gate_ldpc
+LDPC_GATE_NETLIST = $(BUILD)/synth_mzd_ldpc_build_ZMax_32/results/asap7/mzd_ldpc_build/base/1_2_yosys.v
+
+gatesim-ldpc:
+	@test -s $(LDPC_GATE_NETLIST) || { echo "missing $(LDPC_GATE_NETLIST), run make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS=\"ZMax 32\""; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(ASAP7_CELLS))" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	mkdir -p $(LDPC_GATE_DIR)
+	rm -f $(LDPC_GATE_DIR)/tb_ldpc_gate.vvp
+	$(CC) -O1 -Wall -I sw/include dv/unit/ldpc_top/ldpc_regs_sv.c -o $(LDPC_GATE_DIR)/ldpc_regs_sv
+	$(LDPC_GATE_DIR)/ldpc_regs_sv > $(LDPC_GATE_DIR)/ldpc_regs.svh
+	$(PYTHON) dv/unit/ldpc_top/gen_top_cases.py --zmax 32 --short --out $(LDPC_GATE_DIR)/cases
+	iverilog -g2012 -s tb_ldpc_gate -I $(LDPC_GATE_DIR) -o $(LDPC_GATE_DIR)/tb_ldpc_gate.vvp \
+	    dv/gate/tb_ldpc_gate.sv dv/models/*.sv $(LDPC_GATE_NETLIST) $(ASAP7_CELLS) 2>&1 \
+	    | grep -v 'sorry: ifnone with an edge-sensitive path' || true
+	test -s $(LDPC_GATE_DIR)/tb_ldpc_gate.vvp
+	vvp -n $(LDPC_GATE_DIR)/tb_ldpc_gate.vvp +CASE_DIR=$(LDPC_GATE_DIR)/cases | tee $(LDPC_GATE_DIR)/gatesim.log
+	grep -q '^PASS' $(LDPC_GATE_DIR)/gatesim.log
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -267,18 +267,41 @@ def cover_outcomes(packets, top):
         assert field(status_of(packets), "crc_ok", 1) == 0
 
 
+# =============================================================================
+# Short list for the gate-level netlist
+# =============================================================================
+
+def gate_short(packets, sizes):
+    top = max(sizes)
+    packets.add_good("gate_crc16", spec_of("gate_crc16", 2, 8, tag=80, layers=8, iterations=3,
+                                           early=1, crc=3, soft_out=1, harq_out=1, snr=2.0))
+    bad = dict(spec_of("gate_bad_z", 1, 16, tag=81), z=17)
+    packets.add_error("gate_bad_z", [descriptor(bad), 1, 2, 3], [0, 0, 0, 1],
+                      [(0, 1, model.status_beat(81, desc=1))])
+    packets.add_good("gate_harq", spec_of("gate_harq", 1, 16, tag=82, layers=6, iterations=2,
+                                          crc=1, harq_in=1, harq_out=1, soft_out=1, snr=1.0),
+                     offset=3, cap=31)
+    packets.add_good("gate_crc24b", spec_of("gate_crc24b", 2, top, tag=83, layers=5,
+                                            iterations=4, early=1, crc=2, rv=2, snr=3.0),
+                     offset=2, cap=3)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--zmax", type=int, default=model.ZMAX_DEFAULT)
     parser.add_argument("--seed", type=int, default=13)
+    parser.add_argument("--short", action="store_true", help="the gate-level list only")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     sizes = model.lifting_sizes(args.zmax)
     packets = PacketList(rng)
-    errors_and_registers(packets, sizes, rng)
-    if args.zmax <= 32:
+    if args.short:
+        gate_short(packets, sizes)
+    else:
+        errors_and_registers(packets, sizes, rng)
+    if args.zmax <= 32 and not args.short:
         top = max(sizes)
         enable_and_stall(packets, top)
         every_size(packets, sizes)
