@@ -330,9 +330,10 @@ module tb_ldpc_gate;
   int         received = 0;
   logic [2:0] kinds    [MaxPackets];
 
+  // one cycle per pass: sample, then drive after the next falling edge
   always begin
     logic taken;
-    wait_sample();
+    #(SampleDelay);
     taken = out_valid === 1'b1 && out_ready;
     if (taken) begin
       last_progress = cycle;
