@@ -84,27 +84,27 @@ module tb_ldpc_gate;
   );
 
   // output fields
-  wire             out_valid = out_req[OutReqW-1];
-  wire [BeatW-1:0] out_data = out_req[OutReqW-2-:BeatW];
-  wire [DestW-1:0] out_dest = out_req[DestW:1];
-  wire             out_last = out_req[0];
-  wire             aw_ready = axil_rsp[AxilRspW-1];
-  wire             w_ready = axil_rsp[AxilRspW-2];
-  wire             b_valid = axil_rsp[AxilRspW-3];
-  wire [      1:0] b_resp = axil_rsp[AxilRspW-4-:2];
-  wire             ar_ready = axil_rsp[AxilRspW-6];
-  wire             r_valid = axil_rsp[AxilRspW-7];
-  wire [DataW-1:0] r_data = axil_rsp[DataW+1:2];
-  wire [      1:0] r_resp = axil_rsp[1:0];
+  wire               out_valid = out_req[OutReqW-1];
+  wire   [BeatW-1:0] out_data = out_req[OutReqW-2-:BeatW];
+  wire   [DestW-1:0] out_dest = out_req[DestW:1];
+  wire               out_last = out_req[0];
+  wire               aw_ready = axil_rsp[AxilRspW-1];
+  wire               w_ready = axil_rsp[AxilRspW-2];
+  wire               b_valid = axil_rsp[AxilRspW-3];
+  wire   [      1:0] b_resp = axil_rsp[AxilRspW-4-:2];
+  wire               ar_ready = axil_rsp[AxilRspW-6];
+  wire               r_valid = axil_rsp[AxilRspW-7];
+  wire   [DataW-1:0] r_data = axil_rsp[DataW+1:2];
+  wire   [      1:0] r_resp = axil_rsp[1:0];
 
   // ===========================================================================
   // Failure reporting
   // ===========================================================================
 
-  int    fail_count = 0;
-  string first_reason = "";
-  int    cycle = 0;
-  int    last_progress = 0;
+  int                fail_count = 0;
+  string             first_reason = "";
+  int                cycle = 0;
+  int                last_progress = 0;
 
   task automatic fail(input string reason);
     if (fail_count == 0) first_reason = reason;
@@ -197,25 +197,25 @@ module tb_ldpc_gate;
   // Case files
   // ===========================================================================
 
-  string            names           [MaxPackets];
-  int               offsets         [MaxPackets];
-  int               caps            [MaxPackets];
-  int               in_beats        [MaxPackets];
-  int               out_beats       [MaxPackets];
-  int               counted         [MaxPackets];
-  int               failed          [MaxPackets];
-  int               iterations      [MaxPackets];
-  int               packet_count = 0;
+  string             names            [MaxPackets];
+  int                offsets          [MaxPackets];
+  int                caps             [MaxPackets];
+  int                in_beats         [MaxPackets];
+  int                out_beats        [MaxPackets];
+  int                counted          [MaxPackets];
+  int                failed           [MaxPackets];
+  int                iterations       [MaxPackets];
+  int                packet_count = 0;
 
-  logic [BeatW-1:0] in_beat_data    [  MaxBeats];
-  logic             in_beat_last    [  MaxBeats];
-  int               in_total = 0;
+  logic  [BeatW-1:0] in_beat_data     [  MaxBeats];
+  logic              in_beat_last     [  MaxBeats];
+  int                in_total = 0;
 
-  logic [BeatW-1:0] exp_data        [  MaxBeats];
-  logic [DestW-1:0] exp_dest        [  MaxBeats];
-  logic             exp_last        [  MaxBeats];
-  int               exp_packet      [  MaxBeats];
-  int               exp_total = 0;
+  logic  [BeatW-1:0] exp_data         [  MaxBeats];
+  logic  [DestW-1:0] exp_dest         [  MaxBeats];
+  logic              exp_last         [  MaxBeats];
+  int                exp_packet       [  MaxBeats];
+  int                exp_total = 0;
 
   task automatic read_case(input string dir);
     int fd;
@@ -328,7 +328,7 @@ module tb_ldpc_gate;
   // ===========================================================================
 
   int         received = 0;
-  logic [2:0] kinds    [MaxPackets];
+  logic [2:0] kinds        [MaxPackets];
 
   // one cycle per pass: sample, then drive after the next falling edge
   always begin
@@ -376,7 +376,7 @@ module tb_ldpc_gate;
   // ===========================================================================
 
   logic in_reset = 1'b0;
-  int   since_reset = 0;
+  int since_reset = 0;
 
   wire [7:0] controls = {in_ready, out_valid, aw_ready, w_ready, b_valid, ar_ready, r_valid, irq};
   wire [6:0] handshakes = controls[7:1];

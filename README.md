@@ -71,6 +71,7 @@ targets are listed below.
 | `make synth` | ASAP7 synthesis and slow-corner timing at 320 MHz of the full default build in parts (`SYNTH_PARTS="<parts>"` to rerun some of them, `SYNTH_TOP=<unit>` for one unit, `SYNTH_BUILD=1_4_4_1` for a build corner through `syn/mzd_build.sv`, `SYNTH_ABC_AREA=1` for the flow's area mapping script in place of its speed script, `SYNTH_TOP=mzd_ldpc_top` for the LDPC decoder in parts, `SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` for the decoder whole at another ZMAX) |
 | `make pnr` | ASAP7 layout of one unit after another (`PNR_TOP=<unit>` for one, `PNR_PARAMS` for a wrapper's parameters), then the layout figures |
 | `make gatesim` | Icarus simulation of the netlist of `make synth SYNTH_BUILD=1_4_4_1` from unknown flip-flop values (`GATE_CASE=smoke_qpsk_small` for the longer case) |
+| `make gatesim-ldpc` | Icarus simulation of the ZMAX 32 decoder netlist of `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` from unknown flip-flop values |
 
 Continuous integration runs `.ci/run`, which calls `make lint`,
 `make test COVERAGE=1`, `make elab`, `make coverage`, `make formal` and
@@ -78,7 +79,7 @@ Continuous integration runs `.ci/run`, which calls `make lint`,
 data. A failing run writes no coverage data, so the known failures add nothing
 to the figures. A line that no test can reach by design may be excluded only
 in `dv/coverage/exclusions.txt`, with its reason, and the file lists none.
-`make synth`, `make pnr` and `make gatesim` are not called by `.ci/run`.
+`make synth`, `make pnr`, `make gatesim` and `make gatesim-ldpc` are not called by `.ci/run`.
 
 ## Features
 
@@ -622,17 +623,50 @@ is written and cleared only by logic. Pipeline registers that load in every
 cycle, the bubble records of `mzd_chol` and the empty-FIFO reads of
 `mzd_llr_buffer` were judged safe by reading and were not simulated.
 
+#### LDPC Decoder
+
+`make gatesim-ldpc` simulates the netlist that
+`make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` writes, with the
+same cell models, `empty.v` and macro models as the detector's run.
+`dv/gate/tb_ldpc_gate.sv` lays out the ports of `mzd_ldpc_build` by hand and
+takes its register offsets from the C header, as `tb_ldpc_top` does. Its case
+is written by `gen_top_cases.py --short` of `dv/unit/ldpc_top` in the file
+format of `tb_ldpc_top`, so every expected beat comes from the model. The
+four packets are listed in the table below.
+
+| Packet | Content |
+|---|---|
+| `gate_crc16` | BG2, Z 8, 8 layers, CRC16, early termination, soft and HARQ output |
+| `gate_bad_z` | descriptor with Z 17, payload of three beats discarded |
+| `gate_harq` | BG1, Z 16, 6 layers, 2 iterations, CRC24A, HARQ input and output, soft output, OFFSET 3 |
+| `gate_crc24b` | BG2, Z 32, 5 layers, CRC24B, rv 2, ITER_CAP 3 |
+
+After the reset the testbench reads ID, BUILD, CTRL and STATUS, enables the
+DESC and LENGTH interrupts and sets CTRL.ENABLE. It sends the packets with
+random input gaps and takes the output under 25 % back-pressure. Every output
+beat must match the model in TDATA, TDEST and TLAST, and at the end BLOCKS,
+FAILED, ITERATIONS, DISCARDED, STATUS and the interrupt are compared with the
+packet list before STATUS is cleared. Input TREADY, output TVALID, AWREADY,
+WREADY, BVALID, ARREADY, RVALID and the interrupt must be known in every
+cycle from the assertion of reset, and low during reset and for 2 cycles
+after its release. Output beats, read data and write responses must be known
+while their valid is high. The same case also passed a run of the ZMAX 32
+build of `tb_ldpc_top` on the RTL, started by hand.
+
 #### Runs
 
-The table lists the netlists of `make synth SYNTH_BUILD=1_4_4_1` and their
-`make gatesim` runs. Synthesis times are those of `make synth` on this
-machine, which other jobs shared.
+The table lists the netlists of `make synth SYNTH_BUILD=1_4_4_1` with their
+`make gatesim` runs, and in its last row the ZMAX 32 decoder with its
+`make gatesim-ldpc` run. Synthesis times are those of `make synth` on this
+machine, which other jobs shared. The detector's runs were not repeated for
+the decoder's row.
 
 | RTL and mapping | Synthesis | Cells | Icarus | Result |
 |---|---|---|---|---|
 | before the resets, speed script | 1 h 43 min, 5.4 GB | 1,714,299 | compile 10 min and 11 GB, load 8 min and 6.4 GB, 50 to 65 cycles a minute | X in the first record (cycle 603), then no error up to cycle 5,941, where the run was stopped |
 | with the first three resets, area script (`SYNTH_ABC_AREA=1`) | 40 min, worst slack 1,051.9 ps | 2,306,660 | compile stopped by the out-of-memory killer at 24 GB | not simulated |
 | with every reset, speed script | 1 h 32 min, 6.2 GB, worst slack 631.6 ps | 1,718,923 | compile 9 min and 17.8 GB, load about 7 min and 6.5 GB, 40 to 60 cycles a minute | `smoke_qpsk_short` passed: all 28 records matched, 2,550 cycles, 55 min 53 s for the whole `make gatesim` |
+| decoder ZMAX 32 (`mzd_ldpc_build`), RTL of 68a476f, speed script | 3 min 54 s, 0.6 GB, worst slack 764.9 ps | 132,318 | compile 9 s and 1.4 GB, run 57 s and 0.5 GB, about 1,800 cycles a minute | passed: all 101 output beats and the counters matched, 1,684 cycles, 1 min 10 s for the whole `make gatesim-ldpc` |
 
 The netlist with every reset predates the last changes of mzd_prep,
 mzd_sched, mzd_top and the ID register of mzd_csr, so the current RTL has no
@@ -645,8 +679,8 @@ the resets passed `smoke_qpsk_small` in 9,030 cycles, so a whole gate-level
 run of that case would take about three hours.
 
 Every control output stayed known from the assertion of reset in the three
-runs that were simulated, and every ready and valid was low in the reset
-window.
+detector runs that were simulated and in the decoder run, and every ready and
+valid was low in the reset window.
 
 ## LDPC Decoder
 
@@ -771,6 +805,7 @@ by the command in its last column, on the RTL of the commit given.
 | `mzd_ldpc_top`, core as a black box | 252,483 | 93,900.8 | 702.0 | register `desc_q` of rate recovery to output `axis_in_rsp_o` | 216 | 2.9 | 20 min 21 s | 542262e | `make synth SYNTH_TOP=mzd_ldpc_top` |
 | Decoder, ZMAX 384, sum of the parts | 1,105,409 | 284,401.7 | 169.5 | | 362 | | | | `make synth SYNTH_TOP=mzd_ldpc_top` |
 | `mzd_ldpc_build`, ZMAX 32, whole | 135,151 | 30,175.8 | 747.4 | register `pos_q` of the rate recovery walk to output `axis_in_rsp_o` | 31 | 0.6 (Yosys log) | 4 min 25 s | 542262e | `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` |
+| `mzd_ldpc_build`, ZMAX 32, whole | 132,318 | 29,837.1 | 764.9 | register `pos_q` of the rate recovery walk to output `axis_in_rsp_o` | 31 | 0.6 (Yosys log) | 3 min 54 s | 68a476f | `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` |
 
 All parts and the ZMAX 32 build meet timing. The worst path of the lane part
 runs from its `wr_slot_i` input to its `app_o` output, so it carries both port
@@ -856,7 +891,7 @@ figure.
 Each line is a missed target, a failing test kept in the suite, a feature not
 yet built or a weakness that a test or a reading found.
 
-- The LDPC decoder is synthesized and timed only before placement, in parts at ZMAX 384 and whole at ZMAX 32 (LDPC Decoder, Synthesis), and is not laid out. Its RAMs are tiled into 362 macros at ZMAX 384, and their shared address and enable nets meet timing only through the buffer trees that `syn/timing.tcl` adds before timing and layout would build. Its macro tiling is simulated on the models of `dv/models` at ZMAX 32 in `make test` and at ZMAX 384 only by `run-macros-384` of `dv/unit/ldpc_top/unit.mk`, and no gate-level run covers the decoder.
+- The LDPC decoder is synthesized and timed only before placement, in parts at ZMAX 384 and whole at ZMAX 32 (LDPC Decoder, Synthesis), and is not laid out. Its RAMs are tiled into 362 macros at ZMAX 384, and their shared address and enable nets meet timing only through the buffer trees that `syn/timing.tcl` adds before timing and layout would build. Its macro tiling is simulated on the models of `dv/models` at ZMAX 32 in `make test` and at ZMAX 384 only by `run-macros-384` of `dv/unit/ldpc_top/unit.mk`. The only gate-level run of the decoder is `make gatesim-ldpc`, four packets on the ZMAX 32 netlist (1,684 cycles). Length errors, the disable under traffic, the mid-block resets, the long output stall, partial register writes and the ZMAX 384 build have not been simulated at gate level, and the testbench was not checked against a netlist with a planted fault.
 - The formal proofs of the LDPC decoder (`doc/verification.rst` section 6) run at ZMAX 4. The banks and the output stream are proved without a bound, but the core is proved only to a depth of 23 cycles (27 on graphs of 3-edge layers, which reaches the second iteration), with its sequencer, lanes and RAMs replaced by models with free data, and its progress only for base graph 2 with 4 layers and 1 iteration. The edge table, the lane arithmetic, rate recovery, the CRC and the input stream are not proved.
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
 - The LDPC decoder takes a stored HARQ value of -128 as -127, and its CRC_OK is 0 for a block without a CRC type.
