@@ -86,6 +86,7 @@ def run_row(build, row, enabled, waived):
             proved = "DONE (PASS" in handle.read()
         if result.returncode == 0 and proved:
             print(f"EQUIVALENT {identifier} {unit}: proved by eqy", flush=True)
+            shutil.rmtree(copy_root, ignore_errors=True)
             return "equivalent", identifier
         print(f"SURVIVED {identifier} {unit}: eqy found no equivalence", flush=True)
         return "survived", identifier
@@ -103,6 +104,8 @@ def run_row(build, row, enabled, waived):
     ran = "PASS" in log_text or any(mark in log_text for mark in KILL_MARKS[:2])
     if result.returncode != 0 and ran and any(mark in log_text for mark in KILL_MARKS):
         print(f"KILLED {identifier} {unit} by {test}", flush=True)
+        # a copy with its builds takes about 200 MB, so only a survivor's is kept
+        shutil.rmtree(copy_root, ignore_errors=True)
         return "killed", identifier
     if result.returncode != 0:
         print(f"BROKEN {identifier}: build error, see {log_path}", flush=True)
