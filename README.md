@@ -133,12 +133,12 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Cholesky interval | back to back, 96 vectors in 35 jobs, and 64 vectors with a job switch at every vector | 8.0000 and 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM and 256-QAM, 64 back-to-back vectors each | 8.00, 8.00, 16.00 cycles per vector | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111.0 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.1 % (2,035 of 2,074 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.4 % (1,392 of 1,414 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 97.9 % (2,038 of 2,081 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.4 % (1,389 of 1,412 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 | Cover points of `dv/unit/ldpc_top/tb_ldpc_cover.sv` | the same data, from `unit:ldpc_top` and `unit:ldpc_accuracy` | 52 of 52 hit | every point hit | `make coverage` |
-| Formal tasks | proofs and covers of "Formal Proofs" | 25 of 25 detector tasks passed (174 s in the last whole `.ci/run`, six cores). All 10 decoder tasks passed, `ldpc_progress/reach` by failing as expected (183 s, two at a time, in `make formal FORMAL_TASKS="<the ten ldpc tasks>" MZD_JOBS=2`) | every task passes | `make formal` |
-| Mutants | one-line faults of `dv/mutants/mutants.tsv` | 33 of 33 of the detector and 15 of 15 of the LDPC decoder killed in the last whole `.ci/run`, and m55, added after it, killed by `MZD_MUTANTS=m55 make mutants` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Formal tasks | proofs and covers of "Formal Proofs" | 35 of 35 passed, 25 of the detector and 10 of the LDPC decoder, `ldpc_progress/reach` by failing as it must (216 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
+| Mutants | one-line faults of `dv/mutants/mutants.tsv`, 33 of the detector and 30 of the LDPC decoder | 61 killed, m59 proved equivalent by eqy (`dv/mutants/m59.eqy`) and m57 waived (`dv/mutants/waivers.tsv`, see Known Issues), in the last whole `.ci/run` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
 channels with variance 0.5 per real dimension. An accuracy tile that the model
@@ -146,8 +146,8 @@ would flag PIVOT at the reset pivot floor is redrawn ("Manzini-MIMO Detector:
 Datapath", section 2.4).
 
 The coverage data comes from every test of `make test COVERAGE=1` except
-the known failure `unit:order/run-printed`, which writes no data, in a run
-with two jobs on six cores after the LDPC cover points were added. The table
+the known failure `unit:order/run-printed`, which writes no data, in the last
+whole `.ci/run` on six cores (see Continuous Integration Time). The table
 gives the figures of `make coverage` per unit. `mzd_engine` holds no statement
 block of its own, and the one of `mzd_top` belongs to its reset-window
 assertion.
@@ -158,41 +158,42 @@ assertion.
 | common (FIFO, RAM, arbiter, reset synchronizer) | 14 of 14, 100.0 % | 26 of 26, 100.0 % |
 | mzd_csr | 70 of 70, 100.0 % | 45 of 46, 97.8 % |
 | mzd_ingress | 92 of 94, 97.9 % | 102 of 104, 98.1 % |
-| LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 711 of 724, 98.2 % | 331 of 334, 99.1 % |
+| LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 713 of 731, 97.5 % | 327 of 332, 98.5 % |
 | mzd_llr | 76 of 77, 98.7 % | 115 of 116, 99.1 % |
-| mzd_order | 121 of 122, 99.2 % | 218 of 218, 100.0 % |
-| mzd_prep | 313 of 319, 98.1 % | 188 of 196, 95.9 % |
+| mzd_order | 122 of 122, 100.0 % | 218 of 218, 100.0 % |
+| mzd_prep | 313 of 319, 98.1 % | 189 of 196, 96.4 % |
 | mzd_sched | 72 of 74, 97.3 % | 140 of 142, 98.6 % |
 | mzd_top | 2 of 2, 100.0 % | none |
 | mzd_tree | 113 of 113, 100.0 % | 132 of 136, 97.1 % |
-| Total | 2,035 of 2,074, 98.1 % | 1,392 of 1,414, 98.4 % |
+| Total | 2,038 of 2,081, 97.9 % | 1,389 of 1,412, 98.4 % |
 
 ### Continuous Integration Time
 
 The table gives the time of each stage of `.ci/run` on a clean clone with an
-empty HOME, limited to cores 0 and 1 with `taskset`, so that `nproc` reports
-2, as printed by `.ci/run`. The stages before the changes below are of the
-commit before them, run one by one with `make` on the same two cores, except
-its elab, which ran on the shared cores. The ZMAX 32 lint and elab moved to
-`syn/mzd_ldpc_build.sv` after the run and were then run alone. During both
-runs the other six cores carried other builds and tests and an ASAP7
-synthesis. The whole run was not measured on eight cores, because the other
-six were in use.
+empty HOME, limited with `taskset` to two cores (0 and 1, so that `nproc`
+reports 2) or to six (2 to 7), as printed by `.ci/run`. The column before the
+changes is of the commit before them, its stages run one by one with `make`
+on two cores while other builds used the other six, except its elab, which
+ran on the shared cores. The column after them is of the commit that made
+them, before the LDPC decoder's later tests, proofs and mutants. The last two
+columns are of the same commit of the final tree, run side by side, each on
+its own cores with nothing else on the machine. Eight cores were not measured
+alone.
 
-| Stage | Before, 2 cores | After, 2 cores |
-|---|---|---|
-| `make lint` | 208 s in an earlier run | 61 s, failed on `lint-ldpc-32` (see Known Issues) |
-| `make test COVERAGE=1` | 2,141 s | 1,373 s, 40 passed and the known failure |
-| `make elab` | stopped in its check pass after 22 min (2,120 s on six cores in an earlier run) | 257 s, beside the tests |
-| `make coverage` | 3 s in an earlier run | 1 s |
-| `make formal` | 180 s, 25 of 25 | 206 s, 25 of 25 |
-| `make mutants` | 592 s, 49 killed | 471 s, 49 killed |
-| Whole run | over 115 min in an earlier run, stopped | 2,112 s (35 min) |
+| Stage | Before, 2 cores | After, 2 cores | Final, 2 cores | Final, 6 cores |
+|---|---|---|---|---|
+| `make lint` | 208 s in an earlier run | 61 s | 56 s | 38 s |
+| `make test COVERAGE=1` | 2,141 s | 1,373 s, 40 passed and the known failure | 2,072 s, 43 passed and the known failure | 915 s, the same |
+| `make elab` | stopped in its check pass after 22 min (2,120 s on six cores in an earlier run) | 257 s, beside the tests | 266 s, beside the tests | 163 s, beside the tests |
+| `make coverage` | 3 s in an earlier run | 1 s | 1 s | 2 s |
+| `make formal` | 180 s, 25 of 25 | 206 s, 25 of 25 | 355 s, 35 of 35 | 216 s, 35 of 35 |
+| `make mutants` | 592 s, 49 killed | 471 s, 49 killed | 517 s, 61 killed, 1 equivalent, 1 waived | 286 s, 61 killed, 1 equivalent, 1 waived |
+| Whole run | over 115 min in an earlier run, stopped | 2,112 s (35 min) | 3,001 s (50 min) | 1,457 s (24 min) |
 
 The changes keep every test case, measurement, proof and mutant, and every
 test log of the run after them matches the run before apart from build lines
 and times, as do the coverage figures. The check pass of Yosys copies a
-cell's whole port for every bit edge, so the flattened detector's buffers and
+cell's whole port for every bit edge, so the detector's buffers and
 multiplexers of up to 92,274 bits kept it busy for over half an hour.
 `make elab` now cuts them into slices of 64 bits (`syn/elab_slice.v`) before
 the check, which keeps every driver and bit edge, and a planted loop and a
@@ -203,9 +204,16 @@ design at -O1 (`TB_OPT` in `dv/tb/tb.mk`), at which the fairness test took as
 much CPU time as at -O2. Every build goes through ccache in `build/ccache`,
 the mutant copies build with coverage like the tests and take every unchanged
 object from that cache, and the top-level tests start as soon as their build
-ends. On two cores the tests now take about two thirds of the run, and the
-five LDPC unit tests account for 846 s of the job times in their tally,
-mostly in the Verilator front end and the runs at ZMAX 384.
+ends. The copy of a killed mutant is removed after its run, because the
+copies of the whole table would take about 13 GB.
+
+In the final two-core run the LDPC decoder's tests took 2,230 s of the
+4,144 s of job time in the tally (`unit:ldpc_accuracy` 509 s,
+`system:loop` 587 s, `unit:ldpc_random` 397 s, `unit:ldpc_core` 274 s,
+`unit:ldpc_decode` 234 s, `unit:ldpc_top` 167 s, the rest under a minute).
+In the six-core run they took 1,541 s of job time, about 9 minutes of the
+test stage with its three jobs, and the decoder's ten proofs and 30 mutants
+add about 2 and 3 minutes.
 
 ## Synthesis
 
@@ -919,13 +927,13 @@ yet built or a weakness that a test or a reading found.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
-- `.ci/run` took 35 min on two cores (see Continuous Integration Time), within the 100 minutes aimed at there. It was not measured on eight cores, so the half hour aimed at there is not shown. Its `make lint` fails on `lint-ldpc-32`, the ZMAX 32 build of the LDPC decoder under Verilator -Wall, because bits 8:6 of `seg_lane_q` in `mzd_ldpc_egress` are unused at that size.
+- `.ci/run` took 50 min on two cores and 24 min on six (see Continuous Integration Time), within the 100 minutes aimed at for two cores. Eight cores were not measured alone, so the half hour aimed at there is shown only by the six-core run. The LDPC decoder's share of the six-core run is about 14 minutes (9 of tests, about 2 of proofs and 3 of mutants), above the 10 minutes aimed at, most of it in `unit:ldpc_accuracy`, `system:loop` and `unit:ldpc_random`.
 - No test sends whole packets against the credit count of mzd_ingress while the ring fills. `sched_job_size` of `make test-unit-sched` takes the input stall flag from its own model, and the ingress and top-level sources send beats on credit, so the ingress stall flag of a nearly full ring is checked only with no room left (review R2).
 - No run measures the block's rate at K = 32 with 256-QAM. `make test-unit-tree` (`rate_k32_256qam`) checks the tree interval of 32 cycles per vector for that case, taking its limit from the RTL's own interval function, and the corner test of K = 32 runs 64-QAM only (review R12).
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
 - The base rate of `make test-top-isolation_pivot` (three cells with a healthy fourth) fell from 0.1893 to 0.1860 vectors/cycle with the prep visit order of `doc/scheduling.rst` section 2.4. Both runs of that test moved together, so the cost stays at 0.0000 %, and the drop was not investigated.
 - No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
-- The LDPC decoder misses 13 line points and 3 branch points in `make coverage`. Six are default items of full case statements (the state machines of mzd_ldpc_banks, mzd_ldpc_core, mzd_ldpc_egress, mzd_ldpc_ingress and mzd_ldpc_ratedm, and the register write decode of mzd_ldpc_csr). The other ten are case items and if branches that leave a function through `return` (the numerator of mzd_ldpc_k0, `sat_app` of mzd_ldpc_cnu and the lifting size check of mzd_ldpc_ingress). Verilator 5.052 counts such an item as 0 even when it runs, as a small example built with `--coverage-line` showed. More than two thirds of the LDPC line points belong to the edge table ROM (`mzd_ldpc_bg_rom`), and all of those are hit.
+- The LDPC decoder misses 18 line points and 5 branch points in `make coverage` (last whole `.ci/run`). Six are default items of full case statements (the state machines of mzd_ldpc_banks, mzd_ldpc_core, mzd_ldpc_egress, mzd_ldpc_ingress and mzd_ldpc_ratedm, and the register write decode of mzd_ldpc_csr). Ten are case items and if branches that leave a function through `return` (the numerator of mzd_ldpc_k0, `sat_app` of mzd_ldpc_cnu and the lifting size check of mzd_ldpc_ingress), which Verilator 5.052 counts as 0 even when they run, as a small example built with `--coverage-line` showed. The other seven are the update matrix function of mzd_ldpc_crc, which runs only at elaboration to form the constant XOR masks. More than two thirds of the LDPC line points belong to the edge table ROM (`mzd_ldpc_bg_rom`), and all of those are hit.
 - `dv/unit/ldpc_top/tb_ldpc_cover.sv` takes ITER_CAP from the register writes on the AXI4-Lite port at their write response, so a descriptor taken between a register update and its response would be scored against the old value. `unit:ldpc_top` changes ITER_CAP only while no descriptor is offered, and `unit:ldpc_accuracy` leaves it at its reset value.
 - The K-best stages start at most ceil(K_MAX / 8) parents per cycle, so QPSK and 16-QAM use fewer than 16 lanes per cycle. The interval of 8 cycles is still met.
 - The rule that a cell's output ring changes only while the cell is disabled is checked in simulation by the assertion `a_ring_stable` of mzd_llr, and the CSR refuses ring writes to a cell that is not disabled. No formal proof of the rule exists.
