@@ -8,8 +8,8 @@ Each mutant is applied to a copy of rtl/, dv/ and sw/ in the build folder and ru
 against its test through dv/run_tests.sh, so any test id of make test can kill
 it. A mutant is killed when its test reports FAIL, an assertion
 fires or the testbench watchdog expires. A row with a proof <id>.eqy beside the
-table is run through eqy instead, against a copy of the unchanged rtl/ in gold/. A build error or a wall-clock time-out
-is no kill and fails the run. A survivor fails the run unless waivers.tsv names
+table is run through eqy instead, against a copy of the unchanged rtl/ in gold/.
+A build error or a wall-clock time-out is no kill and fails the run. A survivor fails the run unless waivers.tsv names
 it with a reason.
 """
 import concurrent.futures
@@ -79,9 +79,14 @@ def run_row(build, row, enabled, waived):
     proof = os.path.abspath(os.path.join("dv", "mutants", f"{identifier}.eqy"))
     if os.path.exists(proof):
         shutil.copytree("rtl", os.path.join(copy_root, "gold"))
-        with open(os.path.join(copy_root, "eqy.log"), "w") as log:
-            result = subprocess.run(["eqy", "-f", proof, "-d", "eqy"], cwd=copy_root, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
+        try:
+            with open(os.path.join(copy_root, "eqy.log"), "w") as log:
+                result = subprocess.run(["eqy", "-f", proof, "-d", "eqy"], cwd=copy_root,
+                                        stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=TIMEOUT_SECONDS)
+        except subprocess.TimeoutExpired:
+            print(f"TIMEOUT {identifier}: eqy undecided, wall-clock limit reached", flush=True)
+            return "broken", identifier
         with open(os.path.join(copy_root, "eqy.log"), errors="replace") as handle:
             proved = "DONE (PASS" in handle.read()
         if result.returncode == 0 and proved:
