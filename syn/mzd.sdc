@@ -5,7 +5,7 @@ set clock_period 3125
 set input_max    [expr {0.30 * $clock_period}]
 set input_min    20
 set output_max   [expr {0.30 * $clock_period}]
-set output_min   20
+set output_min   [expr {-$input_min}]
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
@@ -19,6 +19,9 @@ set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni
 # clock at one register of the unit, so that after clock tree synthesis the
 # neighbour's flops see the unit's own insertion delay, not an ideal edge.
 # Before that the clock is ideal and the reference pin adds nothing.
+# The inputs take a neighbour's data as changing no earlier than input_min
+# after the edge. The negative minimum output delay holds every output to the
+# same rule.
 set reference [lindex [all_registers -clock_pins] 0]
 set_input_delay  -max $input_max  -clock clk -reference_pin $reference $data_inputs
 set_input_delay  -min $input_min  -clock clk -reference_pin $reference $data_inputs
