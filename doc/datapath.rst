@@ -191,6 +191,11 @@ reciprocal square roots, which scale every cost of a vector together, at
 costs up to about 100 where LLRs are not yet saturated. Clip values and
 saturated values fall inside the same bound.
 
+The bound holds over the range of section 2.3 and for receive values inside
+the 16-bit range. Where receive values are clipped to that range, the costs
+of the block and of the model move apart near saturation, and an LLR of 7.50
+against a model value of 6.13 has been seen.
+
 2.3 Stimulus Margins
 --------------------
 
@@ -211,6 +216,31 @@ Priors of a later pass are redrawn the same way, which keeps the vector and
 its saved permutation. The accuracy measurements in section 2.4 use no
 margins, because they measure exactly these effects.
 
+The error of r, and with it the ranking margin and the ordering tolerance
+below, depends on the channel. A is kept with 20 fractional bits, and its
+error has an absolute term and a term that grows with the condition number
+kappa of G + 2 sigma^2 I (section 3.4, at most about 6e-6 kappa relative to
+max|A|). The absolute term enters r through the matched filter, which grows
+with the channel power while r does not. The figure of about 1e-4 therefore
+holds for channels of unit power (variance 0.5 per real dimension, as the
+testbench draws them, so entries rarely exceed 4 in magnitude) and kappa
+below 100, where the error of A stayed below 1.2e-5 of max|A|. Outside that
+range the keys of the block move away from the model's, as the following
+cases show.
+
+==========================================================  ===========================================
+Channel                                                     Error seen
+==========================================================  ===========================================
+Rayleigh scaled by 6, sigma^2 by 36, 16 ports, 256-QAM      keys off by 5e-4 to 1e-3, about one record
+                                                            in ten with another order
+Entries near full scale, 16-QAM                             orders differ at key gaps of 1e-3
+Ill-conditioned 4x4 tiles                                   r errors near 2e-3
+==========================================================  ===========================================
+
+Such channels are outside the tolerances of this section and of section 2.2,
+because the permutation, and with it every LLR of the record, can differ from
+the model's.
+
 Almost no 256-QAM vector clears the ranking margin, because the reliability of
 every dimension off the outer levels lies between 0 and 4a^2 (0.0235). The
 MMSE-ordered 256-QAM vectors of ``top:order_256qam`` are therefore not redrawn
@@ -220,7 +250,7 @@ more than 4a x 2^-12 (7.5e-5 at 256-QAM). The permutation of the record must
 be one of these orders, and the rest of the record is compared with the
 model's run under that permutation. The pruning and pivot margins hold for
 every allowed order. The tolerance covers an r error of 2^-12, well above the
-1e-4 of the top-level model.
+1e-4 of unit-power channels.
 
 2.4 Accuracy Figures
 --------------------

@@ -84,16 +84,28 @@ after it rises, every ready and valid output is low (``in_rsp_o.tready``,
 AXI4-Lite ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid``, ``r_valid``),
 so no port accepts or offers a transfer. The first transfer on any port can
 take place at the fourth rising edge, because the release passes through a
-two-stage synchronizer and the ready outputs are registered. A request that the environment holds
-valid across the release of reset is accepted from that edge on and completes
+two-stage synchronizer and the ready outputs are registered. The AXI4-Lite
+readies ``aw_ready``, ``w_ready`` and ``ar_ready`` rise after the third edge,
+as the stream and credit readies do, so an access that the master holds valid
+across the release of reset transfers at the fourth rising edge and completes
 normally.
 
 After reset every cell is DISABLED, every register holds its reset value,
 every downstream credit count is 0, both memories are logically empty and no
 credit message is pending. Input credits are not granted again until a cell
-is enabled. A sender must have stopped all traffic before reset is asserted
-(section 6.2), and the sink must grant downstream credits again (section 7.3)
-or software must load them through ``DCREDIT`` (section 10).
+is enabled.
+
+A reset of the block alone ends every transfer in flight without completing
+it. A record being sent is cut, with TVALID falling and no TLAST, and a
+credit message that was offered is withdrawn. An AXI4-Lite access whose
+address was accepted before the reset gets no response, and input beats
+taken before it are lost. The neighbours must therefore be reset with the
+block or be idle when reset is asserted. The sender must have stopped all
+traffic (section 6.2). Software must have flushed every enabled cell and
+waited for its output to drain, and it must have no access outstanding. The
+sink must discard a record that it holds without TLAST. After the reset the
+sink must grant downstream credits again (section 7.3) or software must load
+them through ``DCREDIT`` (section 10).
 
 5. Input Stream
 ===============
@@ -246,8 +258,11 @@ cell at or above NUM_CELLS are accepted and ignored. Messages for a DISABLED
 cell are added as usual, and every count survives a flush.
 
 A record is started only while its cell holds at least the record's beats,
-and those beats are deducted from the count when the record's first beat is
-offered. A credit message accepted in the same cycle as a deduction is added
+and those beats are deducted from the count when the drain selects the
+record. That is one cycle or more before the record's first beat is offered,
+and more while earlier beats wait in the output queue under TREADY low, so a
+``DCREDIT`` read can show the deduction before the first beat appears. A
+credit message accepted in the same cycle as a deduction is added
 to the result, then the sum saturates, so neither is lost. Records are then
 sent under ordinary TREADY backpressure. Software can read each count in
 ``DCREDIT`` and load it while the cell is DISABLED, for example after a
@@ -476,4 +491,11 @@ STATUS W1C and a new event on the same bit             bit stays set
 GLOBAL_STATUS W1C and a new DROP                       bit stays set
 Two cells with a sendable record                       round robin, record by record
 Freed input beats while a credit message waits         held and sent in a later message
+Init message of a cell taken and a beat of the cell    the beat is counted against the init message's count, no overrun
+Write of PIVOT_FLOOR and vectors in flight             each pivot check reads the floor of its own cycle, so the pivots of
+                                                       one vector can be checked against the old and the new value
 =====================================================  ====================================================================
+
+A clean change of ``PIVOT_FLOOR`` is made while no cell has a vector
+outstanding, for example with every cell DISABLED or between tiles with
+every cell's output drained.

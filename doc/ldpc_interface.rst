@@ -204,3 +204,14 @@ The reset clears every control state and loses any block in flight. While
 the internal reset is asserted and for one cycle after its release, TREADY,
 TVALID and every AXI4-Lite ready and valid are low, and the first transfer
 after that is served.
+
+A reset of the block alone ends every transfer in flight without completing
+it. An output packet being sent is cut, with TVALID falling and no TLAST. An
+AXI4-Lite access whose address was accepted before the reset gets no
+response. The input stream starts again at a packet boundary, so the first
+beat taken after the reset is parsed as a descriptor, even when the sender
+was in the middle of a packet. The neighbours must therefore be reset with
+the block or be idle when reset is asserted. The sender must be at a packet
+boundary with nothing offered, the register master must have no access
+outstanding, and the sink must discard an output packet that it holds
+without TLAST.
