@@ -42,6 +42,16 @@ foreach corner {WC BC} {
   puts $report [format "hold_%s %.1f" $corner [sta::worst_slack -corner $corner -min]]
 }
 
+# Hold slack at the output ports
+foreach corner {WC BC} {
+  set paths [find_timing_paths -path_delay min -corner $corner -to [all_outputs] \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    error "no hold path to an output port at $corner"
+  }
+  puts $report [format "hold_out_%s %.1f" $corner [get_property [lindex $paths 0] slack]]
+}
+
 # Unrouted signal nets
 # A net with two or more pins and no routed wire counts as unrouted.
 set unrouted 0

@@ -7,7 +7,8 @@ import pathlib
 import re
 import sys
 
-FIELDS = ["cells", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "unrouted_nets"]
+FIELDS = ["cells", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "hold_out_WC", "hold_out_BC",
+          "unrouted_nets"]
 
 
 class ReportError(Exception):
@@ -50,6 +51,7 @@ def run_figures(build, top):
     for corner in ("WC", "BC"):
         figures["setup_" + corner] = float(values["setup_" + corner])
         figures["hold_" + corner] = float(values["hold_" + corner])
+        figures["hold_out_" + corner] = float(values["hold_out_" + corner])
     figures["closed"] = (figures["unrouted"] == 0 and figures["drc"] == 0 and
                          min(figures[name] for name in figures if re.match("(setup|hold)_", name)) >= 0.0)
     return figures
@@ -63,8 +65,8 @@ def main():
         parser.error("runs come as BUILD_DIR TOP pairs")
 
     print("| Run | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) "
-          "| Unrouted nets | DRC | Closed |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+          "| Output hold WC (ps) | Output hold BC (ps) | Unrouted nets | DRC | Closed |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|")
     status = 0
     for index in range(0, len(args.runs), 2):
         build = pathlib.Path(args.runs[index])
@@ -75,9 +77,10 @@ def main():
             print("| %s | report error: %s |" % (build.name, error))
             status = 1
             continue
-        print("| %s | %d | %.1f | %.1f | %.1f | %.1f | %.1f | %d | %d | %s |" % (
+        print("| %s | %d | %.1f | %.1f | %.1f | %.1f | %.1f | %.1f | %.1f | %d | %d | %s |" % (
             build.name, f["cells"], f["area"], f["setup_WC"], f["hold_WC"], f["setup_BC"],
-            f["hold_BC"], f["unrouted"], f["drc"], "yes" if f["closed"] else "no"))
+            f["hold_BC"], f["hold_out_WC"], f["hold_out_BC"], f["unrouted"], f["drc"],
+            "yes" if f["closed"] else "no"))
         if not f["closed"]:
             status = 1
     return status
