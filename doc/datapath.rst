@@ -155,8 +155,9 @@ otherwise,
 A bit without a counter-hypothesis gets ``L_E(k) = sgn * clip``, and no prior
 is subtracted from it. In the 8-bit output the half cost difference is
 rounded to 2 fractional bits (half away from zero), the prior is subtracted
-and the result saturates to -128 .. 127 LSB. A vector flagged PIVOT or PERM
-has every LLR byte 0.
+and the result saturates to -128 .. 127 LSB. A positive cost difference that
+would round to 0 is output as one LSB (0.25) instead, and only an exact tie
+``c_j = c_0`` gives 0. A vector flagged PIVOT or PERM has every LLR byte 0.
 
 
 2. Tolerances
@@ -231,8 +232,9 @@ per real dimension) with fixed seeds, 4 layers, 4 receive ports and tiles of
 ``SNR = 1/(2 sigma^2)``. A tile in which the model flags any vector PIVOT at the
 reset pivot floor is redrawn, because the figures describe channels that the
 block detects. A hard decision is bit 1 for a negative LLR and bit 0
-otherwise, so an LLR rounded to 0 counts as bit 0. The table gives the pass
-rules.
+otherwise. Without priors the decision therefore equals the bit of the best
+candidate, except at an exact cost tie, where the LLR is 0 and counts as bit
+0. The table gives the pass rules.
 
 ============================================  ========================  ===========================================
 Figure                                        Set                       Passes when
@@ -989,7 +991,9 @@ rounded half cost difference
 
 which is (cost_j - cost_0)/2 rounded to 2 fractional bits, half away from
 zero, from the cost format with 6 fractional bits. h is clamped to 511,
-which still saturates for either sign after any prior is subtracted.
+which still saturates for either sign after any prior is subtracted. A
+difference of 1 to 15 gives h = 1 in place of 0, so that the sign of the LLR
+still follows candidate 0. Only a difference of 0 gives h = 0.
 
 The extrinsic value of a bit is sgn * h - L_A, with sgn = +1 when the bit of
 candidate 0 is 0 and -1 otherwise. A bit without a counter-hypothesis gets
@@ -1105,7 +1109,7 @@ The following table gives the internal widths.
 =====================  ======  ================================================
 Quantity               Bits    Reason
 =====================  ======  ================================================
-cost_j - cost_0 + 16   25      signed sum of two 24-bit costs and the bias
+cost_j - cost_0 + 16   26      signed, -2^24 + 17 to 2^24 + 15
 h                      9       clamp at 511 saturates after any 8-bit prior
 Signed value sgn * h   10      +-511 and +-clip
 Value minus prior      11      +-511 - (-128 .. 127)

@@ -37,10 +37,11 @@ module mzd_llr_calc #(
   localparam int unsigned TreeBits = DimMax * BitsAxisMax;
 
   // The rounded half cost difference is clamped at 511, which still
-  // saturates either sign after any prior is subtracted.
+  // saturates either sign after any prior is subtracted. The sum is two bits
+  // wider than a cost, because a saturated cost plus the bias reaches 2^24 + 15.
   localparam int unsigned RoundShift = CostFrac + 1 - LlrFrac;
   localparam int unsigned HalfW = 9;
-  localparam int unsigned SumW = CostW + 1;
+  localparam int unsigned SumW = CostW + 2;
   localparam int unsigned ValW = HalfW + 1;
   localparam int unsigned DiffW = ValW + 1;
   localparam int unsigned NbitsW = 6;
@@ -50,6 +51,7 @@ module mzd_llr_calc #(
   localparam int unsigned RecBytes = RecBeatsMax * OutBeatW / 8;
   localparam int unsigned HeadBytes = 8;
 
+  localparam logic signed [SumW-1:0] RoundBias = SumW'(1 << (RoundShift - 1));
   localparam logic signed [LlrW-1:0] LlrMax = {1'b0, {(LlrW - 1) {1'b1}}};
   localparam logic signed [LlrW-1:0] LlrMin = {1'b1, {(LlrW - 1) {1'b0}}};
 
@@ -161,7 +163,7 @@ module mzd_llr_calc #(
     if (accept) begin
       cand_q    <= vec_i.cand[KCap-1:0];
       count_q   <= vec_i.count;
-      bias_q    <= SumW'(1 << (RoundShift - 1)) - SumW'(vec_i.cand[0].cost);
+      bias_q    <= RoundBias - $signed(SumW'(vec_i.cand[0].cost));
       meta_in_q <= '{info: vec_i.info, flags: vec_i.flags, perm: vec_i.perm, prior: vec_i.prior};
     end
   end
@@ -192,11 +194,13 @@ module mzd_llr_calc #(
     mzd_cand_t                  cand;
     logic                       live;
     logic signed [    SumW-1:0] sum;
+    logic        [   HalfW-1:0] rounded;
 
-    assign index = CandIdxW'(phase_q) * CandIdxW'(Lanes) + CandIdxW'(lane);
-    assign cand  = cand_q[index];
-    assign live  = (KW'(index) < count_q);
-    assign sum   = $signed({1'b0, cand.cost}) + bias_q;
+    assign index   = CandIdxW'(phase_q) * CandIdxW'(Lanes) + CandIdxW'(lane);
+    assign cand    = cand_q[index];
+    assign live    = (KW'(index) < count_q);
+    assign sum     = $signed(SumW'(cand.cost)) + bias_q;
+    assign rounded = sum[RoundShift+HalfW-1:RoundShift];
 
     for (genvar q = 0; q < DimMax; q++) begin : g_level
       logic [BitsAxisMax-1:0] label;
@@ -205,16 +209,19 @@ module mzd_llr_calc #(
           {BitsAxisMax{live}};
     end
 
-    assign lane_unsorted[lane] = live && sum[SumW-1];
+    assign lane_unsorted[lane] = live && (sum < RoundBias);
 
-    // round half away from zero, negative only after a bad sort
+    // A difference of 1 to 15 takes one LSB instead of rounding to 0, which
+    // keeps the hard decision on candidate 0. Only a tie gives 0.
     always_comb begin
-      if (sum[SumW-1]) begin
+      if (sum < RoundBias) begin
         lane_half[lane] = '0;
       end else if (|sum[SumW-2:RoundShift+HalfW]) begin
         lane_half[lane] = '1;
+      end else if (rounded == '0 && sum > RoundBias) begin
+        lane_half[lane] = HalfW'(1);
       end else begin
-        lane_half[lane] = sum[RoundShift+HalfW-1:RoundShift];
+        lane_half[lane] = rounded;
       end
     end
   end
