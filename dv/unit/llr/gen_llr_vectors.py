@@ -88,8 +88,11 @@ def expected_llrs(vec):
             out.append(saturate(sgn * vec["clip"]))
             clipped += 1
             continue
-        half = Fraction(vec["costs"][counter] - vec["costs"][0], 2 << COST_FRAC)
-        quarter = round_half_away(half * (1 << LLR_FRAC))
+        diff = vec["costs"][counter] - vec["costs"][0]
+        quarter = round_half_away(Fraction(diff, 2 << COST_FRAC) * (1 << LLR_FRAC))
+        # a nonzero difference never rounds to 0
+        if diff > 0:
+            quarter = max(quarter, 1)
         out.append(saturate(sgn * quarter - vec["prior"][k]))
     return out, clipped
 
@@ -116,6 +119,7 @@ def expected_record(vec):
 class Generator:
     def __init__(self, seed, kmax):
         self.rng = np.random.default_rng(seed)
+        self.case_rng = np.random.default_rng(seed + 1)
         self.kmax = kmax
         self.vectors = []
         self.jobs = []
@@ -215,6 +219,109 @@ class Generator:
 
 
 # =============================================================================
+# Directed lists
+# =============================================================================
+
+
+def complement_level(level, b):
+    """Level whose label differs from that of level in every bit."""
+    want = [1 - x for x in label(level, b)]
+    return next(i for i in range(1 << b) if label(i, b) == want)
+
+
+class DirectedLists:
+    """Saturated counter-hypothesis costs and cost differences below one LSB.
+
+    These lists come from a generator of their own, so the random traffic of
+    every other job is the same with or without them.
+    """
+
+    def __init__(self, gen):
+        self.gen = gen
+        self.rng = gen.case_rng
+
+    def levels(self, dims, b, count, first=()):
+        rng = self.rng
+        levels = [list(x) for x in first]
+        seen = {tuple(x) for x in levels}
+        while len(levels) < count:
+            key = tuple(int(x) for x in rng.integers(0, 1 << b, dims))
+            if key in seen:
+                continue
+            seen.add(key)
+            levels.append(list(key))
+        levels = [lv + [int(x) for x in rng.integers(0, 16, DIM_MAX - dims)] for lv in levels]
+        levels += [[int(x) for x in rng.integers(0, 16, DIM_MAX)] for _ in range(count, K_LIMIT)]
+        return levels
+
+    def prior(self, style):
+        rng = self.rng
+        if style == 0:
+            return [0] * BITS_MAX
+        if style == 1:
+            return [int(x) for x in rng.choice([-128, 127, 0, -1, 1], BITS_MAX)]
+        return [int(x) for x in rng.integers(-128, 128, BITS_MAX)]
+
+    def vector(self, nt, b, k, count, levels, costs, prior, index, tag):
+        rng = self.rng
+        costs = costs + [int(x) for x in rng.integers(0, 1 << COST_W, K_LIMIT - count)]
+        perm = [int(x) for x in rng.permutation(2 * nt)] + list(range(2 * nt, DIM_MAX))
+        clip = int(rng.choice([0, 12, 127]))
+        vec = dict(nt=nt, b=b, k=k, clip=clip, index=index, tag=tag, count=count,
+                   levels=levels, costs=costs, prior=prior, pivot=0, permflag=0, perm=perm)
+        vec["record"], vec["clipped"] = expected_record(vec)
+        self.gen.vectors.append(vec)
+
+    def job(self, cell, engine, nvec, make):
+        rng = self.rng
+        tag = int(rng.integers(0, 1 << 16))
+        start = int(rng.integers(0, 256 - nvec + 1))
+        first = len(self.gen.vectors)
+        for i in range(nvec):
+            make(i, start + i, tag)
+        self.gen.jobs.append(dict(phase=PH_RANDOM, cell=cell, engine=engine, first=first,
+                                  nvec=nvec))
+
+    def saturated(self, cell, engine, nt, b):
+        """Best cost below 16, counter-hypotheses at or just under 2^24 - 1."""
+        kmax = self.gen.kmax
+        count = min(kmax, (1 << b) ** (2 * nt))
+        top = (1 << COST_W) - 1
+
+        def make(i, index, tag):
+            rng = self.rng
+            best = [0, 15, int(rng.integers(1, 15))][i % 3]
+            if i % 3 == 2:
+                tail = sorted(int(x) for x in rng.integers(top - 31, top + 1, count - 1))
+            else:
+                tail = [top] * (count - 1)
+            levels = self.levels(2 * nt, b, count)
+            self.vector(nt, b, kmax, count, levels, [best] + tail, self.prior(i % 3), index, tag)
+
+        self.job(cell, engine, 3, make)
+
+    def near_tie(self, cell, engine, nt, b, steps):
+        """Candidate 1 differs from candidate 0 in every bit at a cost of steps[i] more."""
+        kmax = self.gen.kmax
+
+        def make(i, index, tag):
+            rng = self.rng
+            k = int(rng.integers(2, kmax + 1))
+            count = min(k, (1 << b) ** (2 * nt))
+            best = [int(x) for x in rng.integers(0, 1 << b, 2 * nt)]
+            other = [complement_level(x, b) for x in best]
+            levels = self.levels(2 * nt, b, count, first=(best, other))
+            base = int(rng.integers(0, 1 << 20))
+            costs = [base, base + steps[i]]
+            for _ in range(2, count):
+                costs.append(costs[-1] + int(rng.integers(0, 40)))
+            prior = self.prior(0 if i % 4 else 1)
+            self.vector(nt, b, k, count, levels, costs, prior, index, tag)
+
+        self.job(cell, engine, len(steps), make)
+
+
+# =============================================================================
 # Files
 # =============================================================================
 
@@ -266,6 +373,16 @@ def main():
             cell = 7
             gen.job(PH_RANDOM, cell, (nt + b) % 2, min(4, gen.max_vectors(cell, nt, b)),
                     nt, b, args.kmax)
+
+    # saturated costs and sub-LSB cost differences, every modulation and layer count
+    cases = DirectedLists(gen)
+    near_steps = list(range(1, 16)) + [0, 16, 17, 31, 32]
+    for nt in range(1, 5):
+        for b in range(1, 5):
+            cases.saturated(0, b % 2, nt, b)
+            group = 5 * (4 * (nt - 1) + b - 1)
+            steps = [near_steps[(group + i) % len(near_steps)] for i in range(5)]
+            cases.near_tie(7, nt % 2, nt, b, steps)
 
     # one-beat backlog on cell 0, then a full-rate stream of two-beat records on cell 7
     for i in range(8):
