@@ -405,10 +405,10 @@ the largest vector packet, ``1 + ceil(NR_MAX*4/8) + ceil(NR_MAX/8) + 2`` beats
 (13 at NR_MAX = 16). The output minimum is 3 beats.
 
 AW and W can arrive in either order. One write and one read can be
-outstanding, and a new address is not accepted on a channel until the
-response of the previous access on it has transferred. When a read and a
-write are both accepted in one cycle the write is applied first, so the read
-returns the written value.
+outstanding. A channel accepts no new address or write data while the
+response of its previous access is held, and can accept them in the cycle in
+which that response transfers. When a read and a write are both accepted in
+one cycle the write is applied first, so the read returns the written value.
 
 10.3 Enable and Configuration
 -----------------------------
