@@ -75,8 +75,9 @@ module mzd_ldpc_ingress
     return {1'b0, SetW'(odd >> 1)};
   endfunction
 
+  // The sum is one bit wider than E, because E + 31 wraps in EW bits above 131,040.
   function automatic logic [BeatsW-1:0] beats_of(logic [EW-1:0] llrs);
-    return BeatsW'((llrs + EW'(BeatLlrs - 1)) >> $clog2(BeatLlrs));
+    return BeatsW'(((EW + 1)'(llrs) + (EW + 1)'(BeatLlrs - 1)) >> $clog2(BeatLlrs));
   endfunction
 
   always_comb begin
