@@ -84,7 +84,7 @@ after it rises, every ready and valid output is low (``in_rsp_o.tready``,
 AXI4-Lite ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid``, ``r_valid``),
 so no port accepts or offers a transfer. The first transfer on any port can
 take place at the fourth rising edge, because the release passes through a
-two-stage synchronizer and the ready outputs are registered. The AXI4-Lite
+two-stage synchronizer and the readies are held low by registers. The AXI4-Lite
 readies ``aw_ready``, ``w_ready`` and ``ar_ready`` rise after the third edge,
 as the stream and credit readies do, so an access that the master holds valid
 across the release of reset transfers at the fourth rising edge and completes

@@ -190,6 +190,14 @@ Every field lies in byte 0. A write with WSTRB[0] clear to a writable
 register therefore changes no register and returns OKAY, and this includes
 a write of 0 to ITER_CAP.
 
+6.3 Access Order
+----------------
+
+A write is accepted when AW and W are both valid, in one cycle, and a read
+when AR is valid. A channel accepts no new access while the response of its
+previous access is held. A read and a write can be accepted in the same
+cycle, and the read then returns the value from before the write.
+
 7. Flow Control and Reset
 =========================
 
