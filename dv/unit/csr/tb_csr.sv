@@ -116,6 +116,267 @@ module tb_csr;
   end
 
   // ===========================================================================
+  // Bus monitor and register model
+  // ===========================================================================
+
+  // model slots, the writable ones first
+  localparam int unsigned SlotFloor = 0;
+  localparam int unsigned SlotIrqEnable = 1;
+  localparam int unsigned SlotMod = 2;
+  localparam int unsigned SlotK = 3;
+  localparam int unsigned SlotOrder = 4;
+  localparam int unsigned SlotClip = 5;
+  localparam int unsigned SlotWeight = 6;
+  localparam int unsigned SlotId = 7;
+  localparam int unsigned SlotUnmapped = 8;
+  localparam int unsigned ModelSlots = 9;
+  localparam int unsigned ReportLimit = 8;
+
+  typedef struct packed {
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } write_op_t;
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic [1:0]  resp;
+  } read_result_t;
+
+  // handshakes at the last rising edge
+  logic aw_fire = 1'b0;
+  logic w_fire = 1'b0;
+  logic b_fire = 1'b0;
+  logic ar_fire = 1'b0;
+  logic r_fire = 1'b0;
+
+  // accesses since reset
+  int unsigned aw_taken = 0;
+  int unsigned w_taken = 0;
+  int unsigned writes_accepted = 0;
+  int unsigned b_taken = 0;
+  int unsigned ar_taken = 0;
+  int unsigned r_taken = 0;
+  logic [11:0] aw_queue[$];
+  write_op_t w_queue[$];
+  logic [1:0] b_expected[$];
+  read_result_t r_expected[$];
+  read_result_t last_read;
+
+  // response held across the last edge
+  logic b_held = 1'b0;
+  logic r_held = 1'b0;
+  logic [1:0] b_held_resp;
+  read_result_t r_held_beat;
+
+  logic model_on = 1'b0;
+  logic [11:0] model_address[ModelSlots];
+  logic [31:0] model_value[ModelSlots];
+  int model_reads = 0;
+  int model_writes = 0;
+  int model_refusals = 0;
+
+  typedef enum int {
+    RuleFault,
+    StableFault,
+    ModelFault
+  } monitor_fault_e;
+
+  int unsigned cycle = 0;
+  int monitor_faults[3] = '{0, 0, 0};
+  int held_aw_offers = 0;
+  int held_w_offers = 0;
+  int held_ar_offers = 0;
+  int same_cycle_pairs = 0;
+
+  function automatic void monitor_fail(input monitor_fault_e kind, input string message);
+    if (monitor_faults[kind] < ReportLimit) $display("FAIL cycle %0d: %s", cycle, message);
+    monitor_faults[kind]++;
+    errors++;
+  endfunction
+
+  function automatic int model_slot(input logic [11:0] addr);
+    for (int slot = 0; slot < ModelSlots; slot++) begin
+      if (model_address[slot][11:2] == addr[11:2]) return slot;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] model_mask(input int slot);
+    case (slot)
+      SlotFloor:     return 32'hFFFF_FFFF;
+      SlotIrqEnable: return IrqMask;
+      SlotMod:       return 32'h3;
+      SlotK:         return KMask;
+      SlotOrder:     return OrderComplex;
+      SlotClip:      return ClipMask;
+      SlotWeight:    return 32'h7;
+      default:       return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] model_write(input int slot, input logic [31:0] data,
+                                             input logic [3:0] strb);
+    logic [31:0] merged;
+    if (slot < 0 || slot >= SlotId) return AxiRespSlverr;
+    merged = model_value[slot];
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strb[lane]) merged[8*lane+:8] = data[8*lane+:8];
+    end
+    merged &= model_mask(slot);
+    if (slot == SlotK && (merged == 0 || merged > 32'(Cfg.k_max))) return AxiRespSlverr;
+    if (slot == SlotWeight && (merged < WeightMin || merged > WeightMax)) return AxiRespSlverr;
+    model_value[slot] = merged;
+    return AxiRespOkay;
+  endfunction
+
+  function automatic read_result_t model_read(input int slot);
+    if (slot == SlotId) return '{data: IdValue, resp: AxiRespOkay};
+    if (slot < 0 || slot == SlotUnmapped) return '{data: 32'd0, resp: AxiRespSlverr};
+    return '{data: model_value[slot], resp: AxiRespOkay};
+  endfunction
+
+  always @(posedge clk) begin
+    logic write_now;
+    logic [11:0] write_addr;
+    logic [1:0] resp;
+    write_op_t op;
+    read_result_t expected;
+    aw_fire = req.aw_valid && rsp.aw_ready;
+    w_fire  = req.w_valid && rsp.w_ready;
+    b_fire  = rsp.b_valid && req.b_ready;
+    ar_fire = req.ar_valid && rsp.ar_ready;
+    r_fire  = rsp.r_valid && req.r_ready;
+    cycle++;
+
+    if (!rst_n) begin
+      aw_taken = 0;
+      w_taken = 0;
+      writes_accepted = 0;
+      b_taken = 0;
+      ar_taken = 0;
+      r_taken = 0;
+      aw_queue.delete();
+      w_queue.delete();
+      b_expected.delete();
+      r_expected.delete();
+    end else begin
+
+      // held responses stay valid and unchanged
+      if (b_held && (!rsp.b_valid || rsp.b_resp != b_held_resp))
+        monitor_fail(StableFault, $sformatf(
+                     "held write response changed: valid %0d resp %0d, held resp %0d",
+                     rsp.b_valid,
+                     rsp.b_resp,
+                     b_held_resp
+                     ));
+      if (r_held && (!rsp.r_valid || rsp.r_data != r_held_beat.data
+          || rsp.r_resp != r_held_beat.resp))
+        monitor_fail(StableFault, $sformatf(
+                     "held read response changed: valid %0d 0x%08x resp %0d, held 0x%08x resp %0d",
+                     rsp.r_valid,
+                     rsp.r_data,
+                     rsp.r_resp,
+                     r_held_beat.data,
+                     r_held_beat.resp
+                     ));
+      if (rsp.b_valid && !req.b_ready) begin
+        held_aw_offers += int'(req.aw_valid);
+        held_w_offers += int'(req.w_valid);
+      end
+      if (rsp.r_valid && !req.r_ready) held_ar_offers += int'(req.ar_valid);
+      if (rsp.b_valid && b_taken == writes_accepted)
+        monitor_fail(RuleFault, "write response valid with no write outstanding");
+      if (rsp.r_valid && r_taken == ar_taken)
+        monitor_fail(RuleFault, "read response valid with no read outstanding");
+
+      // Responses are retired first, so an address taken at the edge that
+      // transfers the response of its channel counts as legal.
+      if (b_fire && b_taken < writes_accepted) begin
+        b_taken++;
+        if (b_expected.size() != 0) begin
+          resp = b_expected.pop_front();
+          if (rsp.b_resp != resp)
+            monitor_fail(ModelFault, $sformatf("write resp %0d, expected %0d", rsp.b_resp, resp));
+        end
+      end
+      if (r_fire && r_taken < ar_taken) begin
+        r_taken++;
+        last_read = '{data: rsp.r_data, resp: rsp.r_resp};
+        if (r_expected.size() != 0) begin
+          expected = r_expected.pop_front();
+          if (last_read != expected)
+            monitor_fail(ModelFault, $sformatf(
+                         "read data 0x%08x resp %0d, expected 0x%08x resp %0d",
+                         rsp.r_data,
+                         rsp.r_resp,
+                         expected.data,
+                         expected.resp
+                         ));
+        end
+      end
+
+      // one access outstanding per channel
+      if (aw_fire && aw_taken != b_taken)
+        monitor_fail(RuleFault, $sformatf(
+                     "write address 0x%03x taken while %0d write response(s) are owed",
+                     req.aw_addr,
+                     aw_taken - b_taken
+                     ));
+      if (w_fire && w_taken != b_taken)
+        monitor_fail(RuleFault, $sformatf(
+                     "write data 0x%08x taken while %0d write response(s) are owed",
+                     req.w_data,
+                     w_taken - b_taken
+                     ));
+      if (ar_fire && ar_taken != r_taken)
+        monitor_fail(RuleFault, $sformatf(
+                     "read address 0x%03x taken while %0d read response(s) are owed",
+                     req.ar_addr,
+                     ar_taken - r_taken
+                     ));
+
+      // a write is applied in the cycle its address and data are both in
+      write_now  = 1'b0;
+      write_addr = '0;
+      if (aw_fire) begin
+        aw_taken++;
+        aw_queue.push_back(req.aw_addr);
+      end
+      if (w_fire) begin
+        w_taken++;
+        w_queue.push_back('{addr: '0, data: req.w_data, strb: req.w_strb});
+      end
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        op = w_queue.pop_front();
+        op.addr = aw_queue.pop_front();
+        writes_accepted++;
+        write_now  = 1'b1;
+        write_addr = op.addr;
+        if (model_on) begin
+          resp = model_write(model_slot(op.addr), op.data, op.strb);
+          b_expected.push_back(resp);
+          model_writes++;
+          model_refusals += int'(resp != AxiRespOkay);
+        end
+      end
+      if (ar_fire) begin
+        ar_taken++;
+        if (model_on) begin
+          r_expected.push_back(model_read(model_slot(req.ar_addr)));
+          model_reads++;
+        end
+        if (write_now && write_addr[11:2] == req.ar_addr[11:2]) same_cycle_pairs++;
+      end
+    end
+
+    b_held = rst_n && rsp.b_valid && !req.b_ready;
+    b_held_resp = rsp.b_resp;
+    r_held = rst_n && rsp.r_valid && !req.r_ready;
+    r_held_beat = '{data: rsp.r_data, resp: rsp.r_resp};
+  end
+
+  // ===========================================================================
   // AXI4-Lite master
   // ===========================================================================
 
@@ -124,6 +385,8 @@ module tb_csr;
   // Each access ends with an idle cycle. Verilator committed the drop of RREADY
   // after the raise by the next read when both fell in one time step, which
   // left a response untaken and hung the bus.
+  // Address handshakes are taken from the monitor, which samples at the edge,
+  // because a ready may fall straight after the edge that took the address.
   task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
     /* verilator no_inline_task */
@@ -135,13 +398,11 @@ module tb_csr;
     req.b_ready  <= 1'b1;
     fork
       begin
-        tick();
-        while (!rsp.aw_ready) tick();
+        do tick(); while (!aw_fire);
         req.aw_valid <= 1'b0;
       end
       begin
-        tick();
-        while (!rsp.w_ready) tick();
+        do tick(); while (!w_fire);
         req.w_valid <= 1'b0;
       end
     join
@@ -158,8 +419,7 @@ module tb_csr;
     req.ar_valid <= 1'b1;
     req.ar_addr  <= addr;
     req.r_ready  <= 1'b1;
-    tick();
-    while (!rsp.ar_ready) tick();
+    do tick(); while (!ar_fire);
     req.ar_valid <= 1'b0;
     while (!rsp.r_valid) tick();
     data = rsp.r_data;
@@ -233,6 +493,179 @@ module tb_csr;
       cycles++;
     end
   endtask
+
+  // ===========================================================================
+  // Overlapping traffic
+  // ===========================================================================
+
+  localparam int unsigned TrafficCycles = 20000;
+
+  write_op_t write_ops[$];
+  logic [11:0] read_ops[$];
+
+  // Each channel offers its next access after a random gap, whether or not the
+  // previous response has transferred. With reads_wait, reads start once a
+  // write response has been seen. With joint, B and R are released in one
+  // cycle while both channels still owe a response.
+  task automatic run_traffic(input int gap_max, input int hold_min, input int hold_max,
+                             input int early_percent, input logic reads_wait, input logic joint);
+    int   aw_next = 0;
+    int   w_next = 0;
+    int   ar_next = 0;
+    int   b_count = 0;
+    int   r_count = 0;
+    int   aw_gap = 0;
+    int   w_gap = 0;
+    int   ar_gap = 0;
+    int   b_hold = -1;
+    int   r_hold = -1;
+    int   pair_hold = -1;
+    logic aw_on = 1'b0;
+    logic w_on = 1'b0;
+    logic ar_on = 1'b0;
+    logic b_on = 1'b0;
+    logic r_on = 1'b0;
+    logic b_seen = !reads_wait;
+    logic pair_left;
+    int   cycles = 0;
+
+    while ((b_count < write_ops.size() || r_count < read_ops.size()) && cycles < TrafficCycles)
+    begin
+
+      // handshakes of the last edge
+      if (aw_fire && aw_on) begin
+        aw_on = 1'b0;
+        aw_next++;
+        aw_gap = $urandom_range(gap_max);
+      end
+      if (w_fire && w_on) begin
+        w_on = 1'b0;
+        w_next++;
+        w_gap = $urandom_range(gap_max);
+      end
+      if (ar_fire && ar_on) begin
+        ar_on = 1'b0;
+        ar_next++;
+        ar_gap = $urandom_range(gap_max);
+      end
+      if (b_fire) begin
+        b_count++;
+        b_on   = 1'b0;
+        b_hold = -1;
+      end
+      if (r_fire) begin
+        r_count++;
+        r_on   = 1'b0;
+        r_hold = -1;
+      end
+
+      // new requests
+      if (!aw_on && aw_next < write_ops.size()) begin
+        if (aw_gap == 0) aw_on = 1'b1;
+        else aw_gap--;
+      end
+      if (!w_on && w_next < write_ops.size()) begin
+        if (w_gap == 0) w_on = 1'b1;
+        else w_gap--;
+      end
+      if (rsp.b_valid) b_seen = 1'b1;
+      if (!ar_on && ar_next < read_ops.size() && b_seen) begin
+        if (ar_gap == 0) ar_on = 1'b1;
+        else ar_gap--;
+      end
+
+      // response readies
+      pair_left = joint && b_count < write_ops.size() && r_count < read_ops.size();
+      if (pair_left) begin
+        if (rsp.b_valid && rsp.r_valid && !b_on && !r_on) begin
+          if (pair_hold < 0) pair_hold = $urandom_range(hold_max, hold_min);
+          if (pair_hold == 0) begin
+            b_on = 1'b1;
+            r_on = 1'b1;
+            pair_hold = -1;
+          end else pair_hold--;
+        end
+      end else begin
+        if (rsp.b_valid && !b_on) begin
+          if (b_hold < 0) b_hold = $urandom_range(hold_max, hold_min);
+          if (b_hold == 0) b_on = 1'b1;
+          else b_hold--;
+        end else if (!rsp.b_valid && $urandom_range(99) < early_percent) b_on = 1'b1;
+        if (rsp.r_valid && !r_on) begin
+          if (r_hold < 0) r_hold = $urandom_range(hold_max, hold_min);
+          if (r_hold == 0) r_on = 1'b1;
+          else r_hold--;
+        end else if (!rsp.r_valid && $urandom_range(99) < early_percent) r_on = 1'b1;
+      end
+
+      req.aw_valid <= aw_on;
+      req.w_valid  <= w_on;
+      req.ar_valid <= ar_on;
+      req.b_ready  <= b_on;
+      req.r_ready  <= r_on;
+      if (aw_next < write_ops.size()) req.aw_addr <= write_ops[aw_next].addr;
+      if (w_next < write_ops.size()) begin
+        req.w_data <= write_ops[w_next].data;
+        req.w_strb <= write_ops[w_next].strb;
+      end
+      if (ar_next < read_ops.size()) req.ar_addr <= read_ops[ar_next];
+      tick();
+      cycles++;
+    end
+
+    req.aw_valid <= 1'b0;
+    req.w_valid  <= 1'b0;
+    req.ar_valid <= 1'b0;
+    req.b_ready  <= 1'b0;
+    req.r_ready  <= 1'b0;
+    tick();
+    check($sformatf(
+          "traffic ended: %0d of %0d write responses, %0d of %0d read responses",
+          b_count,
+          write_ops.size(),
+          r_count,
+          read_ops.size()
+          ), b_count == write_ops.size() && r_count == read_ops.size());
+    check($sformatf(
+          "traffic ended with %0d write and %0d read results owed",
+          b_expected.size(),
+          r_expected.size()
+          ), b_expected.size() == 0 && r_expected.size() == 0);
+  endtask
+
+  // model values from the block, with the bus idle
+  task automatic model_load(input int c);
+    logic [31:0] value;
+    model_address = '{
+        RegPivotFloor[11:0],
+        RegIrqEnable[11:0],
+        cell_reg(c, CellMod),
+        cell_reg(c, CellK),
+        cell_reg(c, CellOrder),
+        cell_reg(c, CellClip),
+        cell_reg(c, CellWeight),
+        RegId[11:0],
+        12'h018
+    };
+    model_on = 1'b0;
+    for (int slot = 0; slot < SlotId; slot++) begin
+      read_register(model_address[slot], value);
+      model_value[slot] = value;
+    end
+    model_on = 1'b1;
+  endtask
+
+  function automatic write_op_t random_write(input int slot);
+    write_op_t op;
+    op.addr = model_address[slot] | 12'($urandom_range(3));
+    op.data = $urandom();
+    if ($urandom_range(1) == 1) begin
+      if (slot == SlotK) op.data[5:0] = 6'($urandom_range(Cfg.k_max, 1));
+      if (slot == SlotWeight) op.data[2:0] = 3'($urandom_range(WeightMax, WeightMin));
+    end
+    op.strb = ($urandom_range(1) == 1) ? 4'hF : 4'($urandom());
+    return op;
+  endfunction
 
   // ===========================================================================
   // Tests
@@ -389,8 +822,7 @@ module tb_csr;
 
   // a read issued in the same cycle as a write sees the written value
   task automatic test_write_then_read();
-    logic [31:0] value;
-    logic [1:0] resp;
+    int unsigned reads_before = r_taken;
     int errors_before = errors;
     req.aw_valid <= 1'b1;
     req.aw_addr  <= cell_reg(4, CellClip);
@@ -401,17 +833,26 @@ module tb_csr;
     req.ar_valid <= 1'b1;
     req.ar_addr  <= cell_reg(4, CellClip);
     req.r_ready  <= 1'b1;
-    tick();
-    req.aw_valid <= 1'b0;
-    req.w_valid  <= 1'b0;
-    req.ar_valid <= 1'b0;
-    while (!rsp.r_valid) tick();
-    value = rsp.r_data;
-    resp  = rsp.r_resp;
-    check($sformatf("write errors_before read: read 0x%0x", value), value == 32'd40 && resp == '0);
-    tick();
+    fork
+      begin
+        do tick(); while (!aw_fire);
+        req.aw_valid <= 1'b0;
+      end
+      begin
+        do tick(); while (!w_fire);
+        req.w_valid <= 1'b0;
+      end
+      begin
+        do tick(); while (!ar_fire);
+        req.ar_valid <= 1'b0;
+      end
+    join
+    while (r_taken == reads_before || b_taken != writes_accepted) tick();
+    check($sformatf("write before read: read 0x%0x resp %0d", last_read.data, last_read.resp),
+          last_read.data == 32'd40 && last_read.resp == AxiRespOkay);
     req.r_ready <= 1'b0;
     req.b_ready <= 1'b0;
+    tick();
     if (errors == errors_before) $display("PASS write_then_read");
   endtask
 
@@ -990,6 +1431,120 @@ module tb_csr;
   endtask
 
   // ===========================================================================
+  // Outstanding accesses
+  // ===========================================================================
+
+  function automatic write_op_t write_of(input logic [11:0] addr, input logic [31:0] data,
+                                         input logic [3:0] strb);
+    write_op_t op;
+    op.addr = addr;
+    op.data = data;
+    op.strb = strb;
+    return op;
+  endfunction
+
+  // AW, W and AR offered while the response of their channel is held
+  task automatic test_held_response();
+    int errors_before = errors;
+    int aw_offers = held_aw_offers;
+    int w_offers = held_w_offers;
+    int ar_offers = held_ar_offers;
+    int pairs = same_cycle_pairs;
+    logic [31:0] first;
+    logic [31:0] second;
+    model_load(6);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      first  = (attempt == 0) ? 32'h2222 : $urandom();
+      second = (attempt == 0) ? 32'h3333 : $urandom();
+      write_ops.delete();
+      write_ops.push_back(write_of(RegPivotFloor[11:0], first, 4'hF));
+      write_ops.push_back(write_of(RegPivotFloor[11:0], second, 4'hF));
+      read_ops.delete();
+      read_ops.push_back(RegPivotFloor[11:0]);
+      read_ops.push_back(RegPivotFloor[11:0]);
+      run_traffic(0, 4, 16, 0, 1'b1, attempt[0]);
+    end
+    read_expect("floor after held responses", RegPivotFloor, second, AxiRespOkay);
+    aw_offers = held_aw_offers - aw_offers;
+    w_offers  = held_w_offers - w_offers;
+    ar_offers = held_ar_offers - ar_offers;
+    $display("held_response: AW %0d, W %0d, AR %0d cycles offered against a held response, %0d %s",
+             aw_offers, w_offers, ar_offers, same_cycle_pairs - pairs, "reads taken with a write");
+    check("addresses offered against a held response",
+          aw_offers > 0 && w_offers > 0 && ar_offers > 0);
+    if (errors == errors_before) $display("PASS held_response");
+  endtask
+
+  // a write and a read of one register offered in the same cycle on an idle bus
+  task automatic test_same_cycle_access();
+    localparam int unsigned Tries = 12;
+    int errors_before = errors;
+    int pairs = same_cycle_pairs;
+    int slot;
+    write_op_t op;
+    model_load(6);
+    for (int index = 0; index < Tries; index++) begin
+      case (index)
+        0: op = write_of(RegPivotFloor[11:0], 32'h5A5A_0001, 4'hF);
+        1: op = write_of(cell_reg(6, CellClip), 32'h33, 4'hF);
+        2: op = write_of(cell_reg(6, CellK), 32'd7, 4'hF);
+        3: op = write_of(cell_reg(6, CellK), 32'd0, 4'hF);
+        4: op = write_of(RegIrqEnable[11:0], 32'hFFFF_FFFF, 4'b0010);
+        5: op = write_of(cell_reg(6, CellWeight), 32'd2, 4'b0001);
+        default: op = random_write($urandom_range(SlotId - 1));
+      endcase
+      slot = model_slot(op.addr);
+      write_ops.delete();
+      write_ops.push_back(op);
+      read_ops.delete();
+      read_ops.push_back(op.addr);
+      run_traffic(0, 0, 6, 0, 1'b0, 1'b0);
+      check($sformatf(
+            "write 0x%08x strobe %04b to 0x%03x with a read: read 0x%08x, expected 0x%08x",
+            op.data,
+            op.strb,
+            op.addr,
+            last_read.data,
+            model_value[slot]
+            ), last_read.data == model_value[slot]);
+    end
+    $display("same_cycle_access: %0d of %0d reads taken with their write",
+             same_cycle_pairs - pairs, Tries);
+    if (errors == errors_before) $display("PASS same_cycle_access");
+  endtask
+
+  // random overlapping reads and writes against the register model
+  task automatic test_bus_mix();
+    localparam int unsigned Accesses = 150;
+    int errors_before = errors;
+    int aw_offers = held_aw_offers;
+    int ar_offers = held_ar_offers;
+    int pairs = same_cycle_pairs;
+    int reads = model_reads;
+    int writes = model_writes;
+    int refusals = model_refusals;
+    model_load(6);
+    write_ops.delete();
+    read_ops.delete();
+    for (int index = 0; index < Accesses; index++) begin
+      write_ops.push_back(random_write($urandom_range(ModelSlots - 1)));
+      read_ops.push_back(model_address[$urandom_range(ModelSlots-1)] | 12'($urandom_range(3)));
+    end
+    run_traffic(3, 0, 12, 25, 1'b0, 1'b0);
+    model_on  = 1'b0;
+    aw_offers = held_aw_offers - aw_offers;
+    ar_offers = held_ar_offers - ar_offers;
+    $display("bus_mix: %0d writes (%0d refused), %0d reads, AW %0d and AR %0d cycles %s, %0d %s",
+             model_writes - writes, model_refusals - refusals, model_reads - reads, aw_offers,
+             ar_offers, "offered against a held response", same_cycle_pairs - pairs,
+             "reads taken with a write");
+    check("bus mix ran every access",
+          model_writes - writes == Accesses && model_reads - reads == Accesses);
+    check("bus mix offered addresses against held responses", aw_offers > 0 && ar_offers > 0);
+    if (errors == errors_before) $display("PASS bus_mix");
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1028,6 +1583,16 @@ module tb_csr;
     test_dcredit_live();
     test_unmapped_access();
     test_address_low_bits();
+    test_same_cycle_access();
+    test_held_response();
+    test_bus_mix();
+    if (monitor_faults[RuleFault] + monitor_faults[StableFault] + monitor_faults[ModelFault] != 0)
+      $display(
+          "FAIL bus monitor: %0d rule, %0d stability and %0d model faults",
+          monitor_faults[RuleFault],
+          monitor_faults[StableFault],
+          monitor_faults[ModelFault]
+      );
     if (errors != 0) $fatal(1, "FAIL csr: %0d errors", errors);
     $finish;
   end
