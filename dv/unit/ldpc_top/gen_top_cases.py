@@ -268,6 +268,31 @@ def cover_outcomes(packets, top):
 
 
 # =============================================================================
+# Longest packets, Z 384 in the ZMAX 384 build and Z 6 in the ZMAX 32 build
+# =============================================================================
+
+def longest_packets(packets, sizes):
+    """E of 131,040 fills 4,095 LLR beats, 131,041 is the first E to need
+    4,096 and 131,071 is the largest E of the descriptor. The blocks of
+    131,040 come first, so a failure names the first E past them."""
+    z = 384 if 384 in sizes else 6
+    lead = (1, 131_071) if z == 384 else (2, 131_041)
+    rest = [case for case in ((1, 131_041), (2, 131_041)) if case != lead]
+    for tag, (graph, e) in enumerate([(1, 131_040), (2, 131_040), lead] + rest, start=200):
+        name = f"e{e}_bg{graph}_z{z}"
+        if (graph, e) == (1, 131_071):
+            spec = spec_of(name, 1, z, tag=tag, layers=4, soft_out=1, e=e)
+        else:
+            # A soft packet only where E needs the last beat, to save run time. At
+            # Z 6 the input of such a block takes about 52,000 cycles and a soft
+            # packet about 25,000 more.
+            spec = spec_of(name, graph, z, tag=tag, layers=4, iterations=4, early=tag % 2,
+                           crc=tag % 3 + 1, rv=tag % 4, harq_in=int(graph == 2 and e > 131_040),
+                           harq_out=tag % 2, soft_out=int(e > 131_040), e=e, snr=-2.0)
+        packets.add_good(name, spec)
+
+
+# =============================================================================
 # Short list for the gate-level netlist
 # =============================================================================
 
@@ -307,6 +332,8 @@ def main():
         every_size(packets, sizes)
         resets(packets, top)
         cover_outcomes(packets, top)
+    if not args.short:
+        longest_packets(packets, sizes)
     print(f"{packets.write(args.out)} packets in {args.out}")
 
 
