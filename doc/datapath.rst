@@ -1157,7 +1157,9 @@ The unit testbench (dv/unit/llr) feeds candidate lists from a NumPy
 generator to two engines and checks every output beat against records that
 the generator computes with exact fractions. The stimulus covers every
 modulation, Nt 1 to 4, K 1 to K_MAX, random permutations, full-scale priors,
-clipped bits and flagged vectors. The testbench acts as the scheduler: it
+clipped bits and flagged vectors. Directed lists add counter-hypotheses at or
+near the saturated cost 2^24 - 1 with best costs of 0 to 15, and cost
+differences of 0 to 32 LSB with candidate 0's bit at both values. The testbench acts as the scheduler: it
 reserves ring space, retires jobs on job_done_o and commits them in each
 cell's order. It runs at K_MAX 32 and K_MAX 16. The following table lists
 the checks.
