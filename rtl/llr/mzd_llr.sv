@@ -94,7 +94,8 @@ module mzd_llr #(
   logic [NumCells-1:0]                out_flush_q;
 
   // The flush reaches the drain one cycle late to keep the input delay off the
-  // selection path. The drain cancels a record that it starts in that cycle.
+  // selection path. The drain uses the unregistered pulse only to cancel
+  // records that it selected before the flush applies.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_base_q <= '0;
@@ -174,6 +175,7 @@ module mzd_llr #(
       .out_free_cell_o     (out_free_cell_o),
       .out_free_beats_o    (out_free_beats_o),
       .drain_busy_o        (drain_busy_o),
+      .out_flush_early_i   (out_flush_i),
       .out_flush_i         (out_flush_q),
       .axis_req_o          (axis_req_o),
       .axis_rsp_i          (axis_rsp_i),
@@ -199,9 +201,12 @@ module mzd_llr #(
         ring_size_i[c]
     ));
 
+    // the flush comes while the drain is idle or in the cycle after
     a_flush_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_flush_i[c] |-> !drain_busy_o[c] && !(commit_valid_i && commit_cell_i == CellW'(c)));
+        out_flush_i[c] |-> (!drain_busy_o[c] || $past(
+        !drain_busy_o[c]
+    )) && !(commit_valid_i && commit_cell_i == CellW'(c)));
   end
 `endif
 

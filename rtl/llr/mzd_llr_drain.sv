@@ -29,6 +29,7 @@ module mzd_llr_drain #(
     output logic         [   mzd_pkg::CellW-1:0]                         out_free_cell_o,
     output logic         [  mzd_pkg::OutAddrW:0]                         out_free_beats_o,
     output logic         [         NumCells-1:0]                         drain_busy_o,
+    input  logic         [         NumCells-1:0]                         out_flush_early_i,
     input  logic         [         NumCells-1:0]                         out_flush_i,
     output axis_req_t                                                    axis_req_o,
     input  axis_rsp_t                                                    axis_rsp_i,
@@ -155,15 +156,20 @@ module mzd_llr_drain #(
   logic [    CellW-1:0] stream_cell;
   logic [RecBeatsW-1:0] stream_len;
 
-  // flush against a record started in the flush cycle
+  // The scheduler pulses the flush one cycle after it saw drain_busy_o low,
+  // and the pulse is applied one cycle after it arrives. A record selected in
+  // the check cycle or the pulse cycle is cancelled before its first beat is
+  // queued.
+  logic [ NumCells-1:0] flushing;
   logic [ NumCells-1:0] refund;
   logic [ NumCells-1:0] halt;
   logic                 cancel_beat;
   logic                 cancel_record;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cancel
-    assign refund[c] = out_flush_i[c] && st_valid_q && (st_cell_q == CellW'(c));
-    assign halt[c]   = out_flush_i[c] && cur_active_q && (cur_cell_q == CellW'(c));
+    assign flushing[c] = out_flush_early_i[c] || out_flush_i[c];
+    assign refund[c]   = flushing[c] && st_valid_q && (st_cell_q == CellW'(c));
+    assign halt[c]     = flushing[c] && cur_active_q && (cur_cell_q == CellW'(c));
   end
 
   assign cancel_beat = |refund;
@@ -289,8 +295,8 @@ module mzd_llr_drain #(
       // records between selection and their last beat
       busy_next[c] = busy_q[c] + BusyW'(consume[c]) -
           BusyW'(pop_last && (head.cell_id == CellW'(c)));
-      if (out_flush_i[c]) begin
-        busy_next[c] = '0;
+      if (flushing[c]) begin
+        busy_next[c] = BusyW'(consume[c]);
       end
 
       // downstream credits: load, then consume, then add with saturation
@@ -526,6 +532,25 @@ module mzd_llr_drain #(
   a_len_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_valid |-> sel_len != '0);
 
+  // record on the port
+  logic [RecBeatsW-1:0] out_left_q;
+  logic [    CellW-1:0] out_cell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_left_q <= '0;
+      out_cell_q <= '0;
+    end else if (pop) begin
+      out_left_q <= ((out_left_q == '0) ? head.beats : out_left_q) - 1'b1;
+      out_cell_q <= head.cell_id;
+    end
+  end
+
+  a_port_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop |-> ((out_left_q == '0) ? head.last == (head.beats == RecBeatsW'(1))
+      : head.cell_id == out_cell_q && head.last == (out_left_q == RecBeatsW'(1))));
+
   a_stream_peek_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stream_valid_o && peek_valid_o |-> stream_addr_o[BankW-1:0] != peek_addr_o[BankW-1:0]);
@@ -546,6 +571,20 @@ module mzd_llr_drain #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         out_flush_i[c] |-> busy_q[c] == BusyW'(refund[c])
         && !(commit_valid_i && commit_cell_i == CellW'(c)));
+
+    a_flush_early_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_flush_early_i[c] |-> busy_q[c] == BusyW'(refund[c])
+        && !(commit_valid_i && commit_cell_i == CellW'(c)));
+
+    // a cancelled record has queued nothing
+    a_cancel_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) refund[c] |-> $past(
+        sel_valid && sel_cell == CellW'(c)
+    ));
+
+    a_cancel_whole :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) halt[c] |-> refund[c]);
 
     a_busy_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

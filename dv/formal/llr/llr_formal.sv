@@ -63,6 +63,7 @@ module llr_formal
   logic              [  OutAddrW:0]               free_beats;
   logic              [NumCells-1:0]               drain_busy;
   logic              [NumCells-1:0]               drain_flush_q;
+  logic              [NumCells-1:0]               drain_idle_q;
   mzd_axis_out_req_t                              axis_req;
   mzd_axis_out_rsp_t                              axis_rsp;
   mzd_dcredit_rsp_t                               dcredit_rsp;
@@ -78,8 +79,10 @@ module llr_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_flush_q <= '0;
+      drain_idle_q  <= '1;
     end else begin
       drain_flush_q <= out_flush_i;
+      drain_idle_q  <= ~drain_busy;
     end
   end
 
@@ -108,6 +111,7 @@ module llr_formal
       .out_free_cell_o     (free_cell),
       .out_free_beats_o    (free_beats),
       .drain_busy_o        (drain_busy),
+      .out_flush_early_i   (out_flush_i),
       .out_flush_i         (drain_flush_q),
       .axis_req_o          (axis_req),
       .axis_rsp_i          (axis_rsp),
@@ -267,10 +271,11 @@ module llr_formal
     for (int c = 0; c < NumCells; c++) begin
       assume (ring_size_q[c] >= RingSizeW'(RecBeatsMax) && ring_size_q[c] <= RingSizeW'(RingMax));
 
-      // the scheduler flushes an idle cell and commits nothing to it until
-      // the drain has applied the flush
+      // the scheduler flushes a cell whose drain is idle in this or the
+      // previous cycle, and commits nothing to it until the drain has applied
+      // the flush
       if (out_flush_i[c]) begin
-        assume (!drain_busy[c]);
+        assume (!drain_busy[c] || drain_idle_q[c]);
       end
       if (out_flush_i[c] || drain_flush_q[c]) begin
         assume (!(commit_valid_i && commit_cell_i[0] == 1'(c)));
@@ -463,6 +468,7 @@ module llr_formal
   logic [NumCells-1:0] lm_credit;
   logic [NumCells-1:0] lm_disabled;
   logic [NumCells-1:0] lm_flush;
+  logic [NumCells-1:0] lm_fresh;
   logic                lm_queue;
   logic                lm_cells;
   logic                lm_current;
@@ -601,16 +607,21 @@ module llr_formal
 
       lm_disabled[c] = !disabled_q[c] || (committed == '0 && records == '0 && held_q[c] == '0);
 
-      // while the drain applies a flush, only the record it started in the
-      // pulse cycle can be under way
-      lm_flush[c] = !own_queued && !(free_valid && free_cell == CellW'(c))
-          && write_off_q[c] == '0 && held_q[c] == '0 && write_seq_q[c] == '0
-          && expect_seq_q[c] == '0 && expect_index_q[c] == '0 && disabled_q[c]
+      // a cycle after the drain was idle, only a record selected in that
+      // cycle can be under way, with its first beat in the stream stage
+      lm_fresh[c] = !own_queued && !(free_valid && free_cell == CellW'(c))
+          && expect_index_q[c] == '0
           && (!(cur_active && cur_cell == CellW'(c))
               || (st_valid && st_cell == CellW'(c) && cur_left == cur_len - 1'b1
                   && st_len == cur_len))
           && (!(st_valid && st_cell == CellW'(c))
               || (st_len != '0 && st_last == (st_len == 2'd1)));
+
+      // while the drain applies a flush, only the record it started in the
+      // pulse cycle can be under way
+      lm_flush[c] = lm_fresh[c]
+          && write_off_q[c] == '0 && held_q[c] == '0 && write_seq_q[c] == '0
+          && expect_seq_q[c] == '0 && disabled_q[c];
     end
   end
 
@@ -654,6 +665,9 @@ module llr_formal
       if (live) begin
         a_lemma_busy : assert (lm_busy[c]);
         a_lemma_credit : assert (lm_credit[c]);
+        if (drain_idle_q[c]) begin
+          a_lemma_fresh : assert (lm_fresh[c]);
+        end
         if (drain_flush_q[c]) begin
           a_lemma_flush : assert (lm_flush[c]);
         end else begin
@@ -682,6 +696,7 @@ module llr_formal
   logic [NumCells-1:0]           flushed_q;
   logic [NumCells-1:0]           discarded_q;
   logic [NumCells-1:0]           cancelled_q;
+  logic [NumCells-1:0]           cancelled_early_q;
   logic [   CellW-1:0]           last_cell_q;
   logic [         1:0]           turns_q;
 
@@ -689,15 +704,16 @@ module llr_formal
   // a flush after a record was sent, a flush of unsent or started records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      straddled_q    <= '0;
-      straddle_seq_q <= '0;
-      stalled_q      <= '0;
-      sent_q         <= '0;
-      flushed_q      <= '0;
-      discarded_q    <= '0;
-      cancelled_q    <= '0;
-      last_cell_q    <= '0;
-      turns_q        <= '0;
+      straddled_q       <= '0;
+      straddle_seq_q    <= '0;
+      stalled_q         <= '0;
+      sent_q            <= '0;
+      flushed_q         <= '0;
+      discarded_q       <= '0;
+      cancelled_q       <= '0;
+      cancelled_early_q <= '0;
+      last_cell_q       <= '0;
+      turns_q           <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         if (u_dut.sel_valid && u_dut.sel_cell == CellW'(c)
@@ -720,6 +736,9 @@ module llr_formal
         end
         if (u_dut.refund[c]) begin
           cancelled_q[c] <= 1'b1;
+        end
+        if (u_dut.refund[c] && out_flush_i[c] && drain_busy[c]) begin
+          cancelled_early_q[c] <= 1'b1;
         end
       end
       if (out_fire && axis_req.tlast) begin
@@ -774,6 +793,8 @@ module llr_formal
                                     && flushed_q[axis_req.tdest[0]]);
       c_flush_discards : cover (out_record_end && out_tag.epoch && discarded_q[axis_req.tdest[0]]);
       c_flush_cancels : cover (out_record_end && out_tag.epoch && cancelled_q[axis_req.tdest[0]]);
+      c_flush_cancels_early :
+      cover (out_record_end && out_tag.epoch && cancelled_early_q[axis_req.tdest[0]]);
     end
   end
 `endif
