@@ -1046,7 +1046,145 @@ module tb_mzd_llr;
     );
     figures[TOrder] =
         $sformatf("%0d records, %0d beats in %0d cycles", records_total, beats_total, cycle);
+    flush_after_check();
     report_and_finish("");
   end
+
+  // ===========================================================================
+  // Flush one cycle after the idle check
+  // ===========================================================================
+
+  // a job of the stimulus sent again, to the given cell
+  function automatic void resend_job(int j, int c);
+    int e;
+    e = job_engine(j);
+    job_is_done[j] = 1'b0;
+    for (int i = 0; i < job_nvec(j); i++) begin
+      feed_t entry;
+      entry.vec     = job_first(j) + i;
+      entry.cell_id = c;
+      entry.offset  = write_off[c];
+      entry.last    = (i == job_nvec(j) - 1);
+      feed_q[e].push_back(entry);
+      expect_q[c].push_back(entry.vec);
+      write_off[c] = (write_off[c] + vec_beats(entry.vec)) % ring_size(c);
+    end
+    outstanding[c] += job_beats(j);
+    engine_jobs_q[e].push_back(j);
+    cell_jobs_q[c].push_back(j);
+  endfunction
+
+  // As the scheduler does, the flush is pulsed in the cycle after drain_busy
+  // was seen low. Credits land so that the drain selects the head record in
+  // that check cycle (delay 1) or in the pulse cycle (delay 0).
+  task automatic flush_after_check();
+    int cell_id;
+    int job_for[4];
+    int cancelled;
+    int sent_before;
+    int start;
+    bit busy_seen;
+    cell_id = 1;
+    cancelled = 0;
+    tready_percent = 100;
+    grant_percent = 0;
+
+    // smallest job of each record length that fits the ring
+    for (int b = 1; b <= 3; b++) begin
+      job_for[b] = -1;
+      for (int j = 0; j < num_job; j++) begin
+        if (vec_beats(job_first(j)) != b || job_beats(j) > ring_size(cell_id)) begin
+          continue;
+        end
+        if (job_for[b] < 0 || job_nvec(j) < job_nvec(job_for[b])) begin
+          job_for[b] = j;
+        end
+      end
+      if (job_for[b] < 0) begin
+        fail(TFlush, $sformatf("no job of %0d-beat records for the check-cycle flush", b));
+      end
+    end
+
+    for (int b = 1; b <= 3; b++) begin
+      for (int delay = 0; delay <= 1; delay++) begin
+        if (job_for[b] < 0) begin
+          continue;
+        end
+
+        // committed records with a known head and no credits
+        load_cell_q.push_back(cell_id);
+        load_value_q.push_back(0);
+        repeat (2) step();
+        resend_job(job_for[b], cell_id);
+        start = cycle;
+        while (cell_jobs_q[cell_id].size() != 0 && cycle - start < 5000) begin
+          step();
+        end
+        repeat (10) step();
+        sent_before = sent_records[cell_id];
+
+        // credits for the head, the idle check, then the pulse
+        grant_cell_q.push_back(cell_id);
+        grant_beats_q.push_back(b);
+        step();
+        step();
+        busy_seen = drain_busy[cell_id];
+        if (busy_seen) begin
+          fail(TFlush, $sformatf("drain busy before the %0d-beat head was sent", b));
+        end else if (delay == 0) begin
+          out_flush[cell_id] = 1'b1;
+        end
+        step();
+        if (int'(dcredit_count[cell_id]) != credit_model[cell_id] - b) begin
+          fail(TFlush, $sformatf("%0d-beat head not selected, delay %0d", b, delay));
+        end
+        if (!busy_seen && delay == 1) begin
+          out_flush[cell_id] = 1'b1;
+        end
+        expect_q[cell_id].delete();
+        outstanding[cell_id] = 0;
+        write_off[cell_id]   = 0;
+
+        // the head is cancelled whole and its credits return
+        repeat (20) step();
+        if (int'(dcredit_count[cell_id]) != credit_model[cell_id] || drain_busy[cell_id] ||
+            sent_records[cell_id] != sent_before || cur_cell == cell_id) begin
+          fail(TFlush, $sformatf(
+               "%0d-beat head, delay %0d: count %0d, model %0d, busy %0d, %0d records sent",
+               b,
+               delay,
+               dcredit_count[cell_id],
+               credit_model[cell_id],
+               drain_busy[cell_id],
+               sent_records[cell_id] - sent_before
+               ));
+        end else begin
+          cancelled++;
+        end
+      end
+    end
+
+    // the cell sends again from the start of its ring
+    if (job_for[3] >= 0) begin
+      int records;
+      records = job_nvec(job_for[3]);
+      sent_before = sent_records[cell_id];
+      resend_job(job_for[3], cell_id);
+      grant_cell_q.push_back(cell_id);
+      grant_beats_q.push_back(job_beats(job_for[3]));
+      wait_quiet(5000);
+      if (sent_records[cell_id] - sent_before != records || !cell_quiet(cell_id)) begin
+        fail(TFlush, $sformatf(
+             "%0d records after the check-cycle flushes, expected %0d",
+             sent_records[cell_id] - sent_before,
+             records
+             ));
+      end
+    end
+    figures[TFlush] = {
+      figures[TFlush],
+      $sformatf(", %0d heads selected in or one cycle before the pulse cancelled whole", cancelled)
+    };
+  endtask
 
 endmodule
