@@ -1073,18 +1073,21 @@ selected. A single cell therefore sends one-beat records back to back. A
 peek waiting for another cell wins every other cycle, so no cell waits for
 its head length behind a busy neighbour.
 
-out_flush_i[c] is registered in mzd_llr, and the drain applies it one cycle
-later. It then clears the read offset, the committed count and the head
-length of the cell. Downstream credits survive a flush. The flush must come
-while drain_busy_o[c] is low and with no commit of the same cell in that
-cycle.
+out_flush_i[c] must come in a cycle in which drain_busy_o[c] is low or in
+the cycle after such a cycle, and never together with a commit of the same
+cell. The scheduler pulses it one cycle after its check. It is registered in
+mzd_llr, and the drain applies it one cycle later. It then clears the read
+offset, the committed count and the head length of the cell. Downstream
+credits survive a flush.
 
-Because the drain still sees the cell in the cycle of out_flush_i[c], it can
-select a record of the cell there. The registered flush cancels that record.
-Its first beat is not queued, the rest of its reads are not issued, its
-credits are returned and drain_busy_o[c] falls again, all one cycle after
-the selection. The cancelled record never appears on the stream, so the
-output is the same as with a flush that takes effect at once.
+Because drain_busy_o[c] rises only in the cycle after a selection, the drain
+can still select a record of the cell in the check cycle or in the pulse
+cycle. Such a record is cancelled one cycle after its selection, by the
+unregistered pulse or by the registered flush. Its first beat is still in the
+read stage and is not queued, the rest of its reads are not issued, its
+credits are returned and drain_busy_o[c] falls again. When the flush is
+applied, no beat of the cell is queued or on the port, so no record is ever
+cut. The output is the same as with a flush that takes effect at once.
 
 7.7 Downstream credits
 ----------------------
@@ -1140,7 +1143,9 @@ llr_rate_out          one beat per cycle from a backlog with TREADY high
 llr_round_robin       strict rotation over three backlogged cells
 llr_flush             unsent records dropped, a record started in the flush
                       cycle cancelled with its credits returned, later records
-                      sent to a ring moved while the cell was disabled
+                      sent to a ring moved while the cell was disabled, and
+                      1-, 2- and 3-beat records selected in or one cycle
+                      before the pulse cancelled whole with their credits
 llr_ring_guard        a ring change on an enabled cell stops the run at
                       a_ring_stable (K_MAX 16 build)
 llr_dcredit_sat       load, saturation at 65535 and overflow events

@@ -477,11 +477,13 @@ flush completes and ``ctl_enable_i`` enables the cell again (in the cycle of
 ``cell_clear_o``) before that job reaches its check. The first job of the new
 epoch is loaded in a later turn, from a tile of the new epoch.
 
-mzd_llr registers ``out_flush_o``, so the output drain applies the flush one
-cycle after the pulse. A record of the cell that the drain starts in the
-pulse cycle is cancelled before its first beat is queued, and its downstream
-credits are returned. The flush is not delayed by this, and no record of the
-flushed cell is sent after it.
+``out_flush_o`` pulses in the cycle after the completion check, and mzd_llr
+registers it once more before the output drain applies it. A record of the
+cell that the drain selects in the check cycle or in the pulse cycle is
+cancelled before its first beat is queued ("Manzini-MIMO Detector: Datapath",
+section 7.6). A record of a flushed cell is therefore sent whole or not at
+all, the flush is not delayed, and no record of the cell is sent after the
+flush.
 
 2.8 Fairness, Fault Cost and Ring Sizing
 ----------------------------------------
