@@ -402,7 +402,10 @@ harness asserts, besides the properties, the lemmas in the table below, which
 tie the drain's registers to the harness's model of the rings. Each lemma is
 proved with the rest and is assumed only in the step before the one checked.
 The lemmas of one cell are replaced by ``a_lemma_flush`` in the cycle in which
-the drain applies a flush of that cell. The lemmas name harness state, so they
+the drain applies a flush of that cell. The harness lets the scheduler pulse
+a flush while the drain is busy if it was idle in the cycle before, which is
+the scheduler's own timing, and ``a_lemma_fresh`` states what can be under
+way in such a cycle. The lemmas name harness state, so they
 have no counterpart in the bound checker. The properties do, as
 ``a_record_order``, ``a_record_whole``, ``a_record_credit``, ``a_free_record``
 and ``a_flush_between_records`` of ``mzd_llr_sva.sv``. The proof shows that no
@@ -439,11 +442,14 @@ sent is a progress property and is not proved.
    * - ``a_lemma_disabled``
      - A cell that may be loaded through ``DCREDIT`` holds no committed,
        selected or held beats.
+   * - ``a_lemma_fresh``
+     - In the cycle after the drain was idle for the cell, the cell has no
+       beat queued and no beats to free, and only a record selected in that
+       cycle can be under way, with its first beat in the stream stage.
    * - ``a_lemma_flush``
-     - In the cycle in which the drain applies the flush, the cell has no
-       beat queued and no beats to free, only the record started in the
-       pulse cycle can be under way, and the harness holds the cell's ring
-       as empty.
+     - In the cycle in which the drain applies the flush, ``a_lemma_fresh``
+       holds for the cell, only the record started in the pulse cycle can be
+       under way, and the harness holds the cell's ring as empty.
    * - ``a_lemma_queue``, ``a_lemma_cells``, ``a_lemma_current`` (all cells)
      - FIFO pointers agree with its count, every stored cell number is below
        two, and the current record's registers agree with its ring and with
@@ -515,8 +521,9 @@ each unit are listed below.
        7), three records alternating between the cells (step 8), a flush with
        committed records unsent, then a record of the new epoch (step 8), a
        record started in the pulse cycle cancelled, then a record of the new
-       epoch (step 9), a flush after a record was sent, then two records
-       (step 13)
+       epoch (step 9), a record selected in the cycle before the pulse
+       cancelled, then a record of the new epoch, a flush after a record was
+       sent, then two records (step 13)
      - 24
    * - llr (``cover_wrap``)
      - in each cell, a record that crosses the end of its ring sent whole
