@@ -457,6 +457,125 @@ def accuracy(rng, name):
 
 
 # =============================================================================
+# Saturated LLRs and flushes under output traffic
+# =============================================================================
+
+# I and Q magnitudes of H on strong channels, near the top of the Q4.11 range
+STRONG_H = {1: (9.0, 11.0), 2: (9.0, 10.0)}
+SAMPLE_MAX = 15.9
+SIGMA2_FLOOR_CODE = 0x100
+
+# The block's 1/sigma saturates at 2^16 for sigma^2 = 0, so the model runs those
+# tiles at sigma^2 = 2^-32, which leaves the list order unchanged. The block's
+# costs there follow from its scaled factor, which saturates at 2^11.
+SIGMA2_ZERO_MODEL = 2.0 ** -32
+FACTOR_LIMIT = 2.0 ** 11
+
+# Below a best cost of 0.25 LLR the biased difference to a saturated cost passes
+# 2^24, so noisy vectors are kept only well below that bound.
+NOISY_COST_MAX = 0.15
+CLEAN_COST_MAX = 0.05
+
+SATURATED_TILE = 8
+FLUSH_TILE = 128
+FLUSH_PARTNER_TILE = 64
+
+
+class ChosenTile:
+    """Vectors already detected, in the form that Phase.add_tile reads."""
+
+    def __init__(self, h_re, h_im, s2_code, vectors):
+        self.h_re = h_re
+        self.h_im = h_im
+        self.nt = h_re.shape[1]
+        self.s2_code = s2_code
+        self.flags = 0
+        self.prior_beats = 0
+        self.vectors = vectors
+
+
+def strong_channel(rng, nr, b):
+    low, high = STRONG_H[b]
+    parts = [rng.uniform(low, high, size=(nr, 1)) * rng.choice([-1.0, 1.0], size=(nr, 1))
+             for _ in range(2)]
+    h_re, h_im = mm.quantize_sample(parts[0] + 1j * parts[1])
+    return h_re, h_im, mm.dequantize_sample(h_re, h_im)
+
+
+def saturated_tile(rng, cfg, s2_code, noise_std, cost_max, nr=4):
+    h_re, h_im, hq = strong_channel(rng, nr, cfg.b)
+    s2_model = s2_code / 65536.0 if s2_code else SIGMA2_ZERO_MODEL
+    s2_cost = s2_code / 65536.0 if s2_code else np.sum(np.abs(hq) ** 2) / FACTOR_LIMIT ** 2
+    vectors = []
+    while len(vectors) < SATURATED_TILE:
+        _, s = mm.random_symbols(rng, 1, cfg.b)
+        clean = hq @ s
+        if max(np.max(np.abs(clean.real)), np.max(np.abs(clean.imag))) > SAMPLE_MAX:
+            continue
+        noise = noise_std * (rng.standard_normal(nr) + 1j * rng.standard_normal(nr))
+        y_re, y_im = mm.quantize_sample(clean + noise)
+        yq = mm.dequantize_sample(y_re, y_im)
+        res = mm.detect(hq, yq, s2_model, cfg.b, cfg.k, bool(cfg.order), cfg.clip)
+        best = mm.detect(hq, yq, s2_cost, cfg.b, cfg.k, bool(cfg.order), cfg.clip).cands[0]
+        if best[0] >= cost_max:
+            continue
+        assert best[1] == res.cands[0][1]
+        assert res.status == 0 and all(code in (-128, 127) for code in res.code)
+        vectors.append((y_re, y_im, 0, [], [res]))
+    return ChosenTile(h_re, h_im, s2_code, vectors)
+
+
+def llr_saturated(rng):
+    """Nt 1 on strong channels, so every counter-hypothesis cost saturates."""
+    sigma = np.sqrt(SIGMA2_FLOOR_CODE / 65536.0)
+    plan = [
+        (0, multi.Config(0, 16, 1, mm.CLIP_RESET), [(SIGMA2_FLOOR_CODE, 0.0, CLEAN_COST_MAX),
+                                                    (0, 0.0, CLEAN_COST_MAX)]),
+        (1, multi.Config(1, 16, 1, mm.CLIP_RESET), [(SIGMA2_FLOOR_CODE, 0.0, CLEAN_COST_MAX),
+                                                    (SIGMA2_FLOOR_CODE, sigma / 8, NOISY_COST_MAX),
+                                                    (0, 0.0, CLEAN_COST_MAX)]),
+    ]
+    phases = []
+    tag = 0x7100
+    for cell, cfg, tiles in plan:
+        phase = multi.Phase(cell, 0, [cfg])
+        for _ in range(2):
+            for s2_code, noise_std, cost_max in tiles:
+                phase.add_tile(saturated_tile(rng, cfg, s2_code, noise_std, cost_max),
+                               SATURATED_TILE, tag)
+                tag += 1
+        phases.append(phase)
+    notes = ["Nt 1, Nr 4, H entries of magnitude 9 to 11, sigma^2 0x100 and 0, "
+             "noise of sigma/8 on the noisy 16-QAM tiles"]
+    return phases, notes
+
+
+def flush_drain(rng):
+    """Cell 0 at 256-QAM then 64-QAM, flushed while its records leave, beside two busy cells."""
+    plan = [
+        (0, 0, multi.Config(3, 8, 0, mm.CLIP_RESET), multi.FLAG_REUSE, 1, FLUSH_TILE),
+        (0, 1, multi.Config(2, 16, 0, mm.CLIP_RESET), 0, 0, FLUSH_TILE),
+        (1, 0, multi.Config(0, 16, 0, mm.CLIP_RESET), 0, 0, FLUSH_PARTNER_TILE),
+        (2, 0, multi.Config(1, 16, 1, mm.CLIP_RESET), 0, 0, FLUSH_PARTNER_TILE),
+    ]
+    phases = []
+    tag = 0x7200
+    for cell, phase_id, cfg, flags, prior_beats, count in plan:
+        phase = multi.Phase(cell, phase_id, [cfg])
+        pool = multi.Pool(rng, 4, 4, cfg.b, [cfg], 16, flags, prior_beats)
+        tag = multi.tiles(phase, pool, [count], tag)
+        phases.append(phase)
+    notes = ["256-QAM replays a saved order, because few of its vectors clear the ordering margin"]
+    return phases, notes
+
+
+PHASE_CASES = {
+    "llr_saturated": llr_saturated,
+    "flush_drain": flush_drain,
+}
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -489,6 +608,14 @@ def main():
         print("%s: %d records written to %s" % (args.case, len(cells[0].records), args.out))
         return
     rng = np.random.default_rng(mm.SEEDS[args.case])
+    if args.case in PHASE_CASES:
+        phases, notes = PHASE_CASES[args.case](rng)
+        multi.write_phases(args.out, phases, notes)
+        for line in notes:
+            print(line)
+        print("%s: %d records written to %s" % (args.case, sum(len(p.records[0]) for p in phases),
+                                                 args.out))
+        return
     if args.case in CASES:
         cells, notes = CASES[args.case](rng)
     elif args.case in ACCURACY:

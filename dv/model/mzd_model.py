@@ -34,6 +34,8 @@ SEEDS = {
     "accuracy_16qam": 2016,
     "accuracy_64qam": 2064,
     "accuracy_qpsk": 2004,
+    "llr_saturated": 1006,
+    "flush_drain": 1007,
     "unit_checks": 3001,
 }
 

@@ -30,7 +30,8 @@ TB_SOURCES = dv/tb/mzd_axis_src_bfm.sv \
 
 TB_INCLUDES = dv/tb/tb_tests_multi.svh \
               dv/tb/tb_tests_fault.svh \
-              dv/tb/tb_tests_cover.svh
+              dv/tb/tb_tests_cover.svh \
+              dv/tb/tb_tests_range.svh
 
 # multi-cell, recovery and measurement tests
 MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconfig \

@@ -597,6 +597,7 @@ module tb_top;
   `include "tb_tests_multi.svh"
   `include "tb_tests_fault.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_range.svh"
 
   initial begin
     int seed;
@@ -605,6 +606,7 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (multi_test(test_name)) timeout = multi_timeout(test_name);
     if (fault_test(test_name)) timeout = fault_timeout(test_name);
+    if (range_test(test_name)) timeout = range_timeout(test_name);
     void'($value$plusargs("TIMEOUT=%d", timeout));
     $display("test %s, case %s, seed %0d", test_name, case_dir, seed);
 
@@ -617,6 +619,7 @@ module tb_top;
       "isolation_format", "isolation_pivot", "order_256qam", "flush_credit_hold":
       run_fault_test(test_name);
       "cover_points": test_cover_points();
+      "llr_saturated", "flush_drain": run_range_test(test_name);
       default: run_multi_test(test_name);
     endcase
     finish_test();
