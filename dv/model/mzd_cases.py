@@ -421,6 +421,10 @@ ACCURACY = {
     "accuracy_64qam": (3, 16, [14.0, 17.0, 20.0], 256),
 }
 
+# the same sets on further seeds, because the targets must hold on any fixed seed
+ACCURACY.update({name: ACCURACY[name.split("_seed")[0]] for name in
+                 ("accuracy_16qam_seed2120", "accuracy_16qam_seed2126", "accuracy_64qam_seed2164")})
+
 
 def accuracy(rng, name):
     b, k, snrs, per_snr = ACCURACY[name]

@@ -299,7 +299,9 @@
 
   function automatic bit range_test(input string name);
     case (name)
-      "llr_saturated", "flush_drain": return 1'b1;
+      "llr_saturated", "flush_drain", "accuracy_16qam_seed2120", "accuracy_16qam_seed2126",
+      "accuracy_64qam_seed2164":
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -307,7 +309,8 @@
   function automatic longint unsigned range_timeout(input string name);
     case (name)
       "llr_saturated": return 200_000;
-      default: return 1_000_000;
+      "flush_drain": return 1_000_000;
+      default: return 3_000_000;
     endcase
   endfunction
 
@@ -315,6 +318,6 @@
     case (name)
       "llr_saturated": test_llr_saturated();
       "flush_drain": test_flush_drain();
-      default: fail({"unknown test ", name});
+      default: test_accuracy();
     endcase
   endtask

@@ -619,7 +619,9 @@ module tb_top;
       "isolation_format", "isolation_pivot", "order_256qam", "flush_credit_hold":
       run_fault_test(test_name);
       "cover_points": test_cover_points();
-      "llr_saturated", "flush_drain": run_range_test(test_name);
+      "llr_saturated", "flush_drain", "accuracy_16qam_seed2120", "accuracy_16qam_seed2126",
+      "accuracy_64qam_seed2164":
+      run_range_test(test_name);
       default: run_multi_test(test_name);
     endcase
     finish_test();
