@@ -324,7 +324,10 @@ def list_llrs(cands, perm, prior, prior_int, nt, b, clip):
             continue
         half = (cands[counter][0] - best_cost) / 2.0
         llr[k] = sgn * half - prior[k]
-        value = sgn * round_half_away(half * (1 << LLR_FRAC)) - prior_int[k]
+        quarters = round_half_away(half * (1 << LLR_FRAC))
+        if half > 0.0 and quarters == 0:
+            quarters = 1
+        value = sgn * quarters - prior_int[k]
         code[k] = int(np.clip(value, -128, 127))
     return llr, code
 
@@ -560,6 +563,12 @@ def self_check():
 
     # rounding is half away from zero
     assert round_half_away(2.5) == 3 and round_half_away(-2.5) == -3
+
+    # a cost difference below 0.25 gives one LSB, signed as the best bit, and a tie 0
+    for diff, code in ((0.0, 0), (0.2, -1), (0.3, -1)):
+        _, codes = list_llrs([(1.0, [0, 0]), (1.0 + diff, [0, 1])], list(range(8)), np.zeros(2),
+                             np.zeros(2, dtype=np.int64), 1, 1, CLIP_RESET)
+        assert list(codes) == [-CLIP_RESET, code], (diff, codes)
     print("mzd_model self check passed")
 
 
