@@ -245,15 +245,22 @@ The table lists every finding.
      - A flush also waits until the cell has no dispatched job that is not
        retired (retirement follows the last record write) and no record is
        partly sent on the output.
+       The scheduler checks the drain one cycle before its flush pulse, and
+       the drain cancels a record that it selected in the check cycle or in
+       the pulse cycle before the record's first beat is queued.
      - ``make test-unit-sched`` (``sched_flush``), ``make test-unit-llr``
-       (``llr_flush``), ``make formal`` task ``llr/prove``
-       (``a_flush_between_records``). In ``sched_flush`` unretired jobs
-       alone, and a busy drain alone, each hold the flush for 300 cycles.
-       ``llr_flush`` cancels a record that would start in the flush cycle
-       and requires that no record of the cell follows the flush. The proof
-       shows that a flush issued while the drain is not busy never cuts a
-       record.
-     - Fixed, tested.
+       (``llr_flush``), ``make test-top-flush_drain``, ``make formal`` task
+       ``llr/prove`` (``a_flush_between_records``). In ``sched_flush``
+       unretired jobs alone, and a busy drain alone, each hold the flush for
+       300 cycles. ``llr_flush`` pulses the flush in the cycle of a
+       selection and in the cycle after it, for records of 1, 2 and 3 beats,
+       and requires that no record is cut and no record of the cell follows
+       the flush. ``flush_drain`` writes CTRL while a cell's 2- and 3-beat
+       records stream at full rate, 48 times, and checks every record on the
+       port whole. The proof takes the flush in the cycle after the drain was
+       idle, as the scheduler issues it, and shows that no record is cut.
+     - Fixed, tested. The first fix cancelled only a record started in the
+       pulse cycle, and ``flush_drain`` and ``llr_flush`` failed on it.
    * - R15
      - Clearing ENABLE on an active cell was undefined. The cell could be
        re-enabled over unread input, or its rings given to another cell while
