@@ -422,8 +422,10 @@ the largest vector packet, ``1 + ceil(NR_MAX*4/8) + ceil(NR_MAX/8) + 2`` beats
 AW and W can arrive in either order. One write and one read can be
 outstanding. A channel accepts no new address or write data while the
 response of its previous access is held, and can accept them in the cycle in
-which that response transfers. When a read and a write are both accepted in
-one cycle the write is applied first, so the read returns the written value.
+which that response transfers. A write is applied in the cycle after its
+address and data have both been accepted. When a read and a write are both
+accepted in one cycle the write is applied first, so the read returns the
+written value.
 
 10.3 Enable and Configuration
 -----------------------------
