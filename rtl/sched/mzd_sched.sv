@@ -71,6 +71,7 @@ module mzd_sched
 
   localparam int unsigned RelBeatsW = InAddrW + 1;
   localparam int unsigned RecBeatsW = OutAddrW + 1;
+  localparam int unsigned ReadyVecW = $clog2(CtxSlots * TileVecMax + 1);
 
   // ===========================================================================
   // Cell state machines
@@ -156,29 +157,31 @@ module mzd_sched
   // Context slots
   // ===========================================================================
 
-  logic           [  NumCells-1:0][CtxSlotW-1:0] fill_slot;
-  logic           [  NumCells-1:0]               fill_live;
-  logic           [  NumCells-1:0]               cur_ready;
-  logic           [  NumCells-1:0][CtxSlotW-1:0] cur_slot;
-  mzd_tile_meta_t [  NumCells-1:0]               cur_meta;
-  logic           [  NumCells-1:0][  CtxSlotW:0] tiles_held;
-  logic           [  NumCells-1:0][CtxSlots-1:0] slot_live;
+  logic           [  NumCells-1:0][ CtxSlotW-1:0] fill_slot;
+  logic           [  NumCells-1:0]                fill_live;
+  logic           [  NumCells-1:0]                cur_ready;
+  logic           [  NumCells-1:0][ CtxSlotW-1:0] cur_slot;
+  mzd_tile_meta_t [  NumCells-1:0]                cur_meta;
+  logic           [  NumCells-1:0][   CtxSlotW:0] tiles_held;
+  logic           [  NumCells-1:0][   CtxSlotW:0] tiles_ready;
+  logic           [  NumCells-1:0][ReadyVecW-1:0] vectors_ready;
+  logic           [  NumCells-1:0][ CtxSlots-1:0] slot_live;
 
-  logic                                          dispatch_valid;
-  logic           [     CellW-1:0]               dispatch_cell;
-  logic           [EngineIdxW-1:0]               dispatch_engine;
-  logic                                          dispatch_last;
-  logic           [ RelBeatsW-1:0]               dispatch_release;
-  logic           [ RecBeatsW-1:0]               dispatch_rec;
+  logic                                           dispatch_valid;
+  logic           [     CellW-1:0]                dispatch_cell;
+  logic           [EngineIdxW-1:0]                dispatch_engine;
+  logic                                           dispatch_last;
+  logic           [ RelBeatsW-1:0]                dispatch_release;
+  logic           [ RecBeatsW-1:0]                dispatch_rec;
 
-  logic                                          accept_valid;
-  logic           [EngineIdxW-1:0]               accept_engine;
-  logic           [     CellW-1:0]               accept_cell;
-  logic           [  CtxSlotW-1:0]               accept_slot;
+  logic                                           accept_valid;
+  logic           [EngineIdxW-1:0]                accept_engine;
+  logic           [     CellW-1:0]                accept_cell;
+  logic           [  CtxSlotW-1:0]                accept_slot;
 
-  logic                                          stream_end_valid;
-  logic           [     CellW-1:0]               stream_end_cell;
-  logic           [  CtxSlotW-1:0]               stream_end_slot;
+  logic                                           stream_end_valid;
+  logic           [     CellW-1:0]                stream_end_cell;
+  logic           [  CtxSlotW-1:0]                stream_end_slot;
 
   mzd_sched_slots #(
       .Cfg(Cfg)
@@ -205,7 +208,9 @@ module mzd_sched
       .stream_end_cell_i (stream_end_cell),
       .stream_end_slot_i (stream_end_slot),
       .slot_live_o       (slot_live),
-      .tiles_held_o      (tiles_held)
+      .tiles_held_o      (tiles_held),
+      .tiles_ready_o     (tiles_ready),
+      .vectors_ready_o   (vectors_ready)
   );
 
   // ===========================================================================
@@ -252,7 +257,10 @@ module mzd_sched
       .accept_engine_o   (accept_engine),
       .accept_cell_o     (accept_cell),
       .accept_slot_o     (accept_slot),
+      .slot_free_i       (slot_free_o),
       .tiles_held_i      (tiles_held),
+      .tiles_ready_i     (tiles_ready),
+      .vectors_ready_i   (vectors_ready),
       .prep_want_o       (prep_want_o)
   );
 

@@ -12,7 +12,8 @@ module mzd_sched_dwrr
     localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells),
     localparam int unsigned       RelBeatsW  = InAddrW + 1,
     localparam int unsigned       RecBeatsW  = OutAddrW + 1,
-    localparam int unsigned       DeficitW   = 8
+    localparam int unsigned       DeficitW   = 8,
+    localparam int unsigned       ReadyVecW  = $clog2(CtxSlots * TileVecMax + 1)
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -53,8 +54,11 @@ module mzd_sched_dwrr
     output logic            [EngineIdxW-1:0]                accept_engine_o,
     output logic            [     CellW-1:0]                accept_cell_o,
     output logic            [  CtxSlotW-1:0]                accept_slot_o,
-    // tiles wanted from prep
+    // context slots and tiles wanted from prep
+    input  logic            [  NumCells-1:0]                slot_free_i,
     input  logic            [  NumCells-1:0][   CtxSlotW:0] tiles_held_i,
+    input  logic            [  NumCells-1:0][   CtxSlotW:0] tiles_ready_i,
+    input  logic            [  NumCells-1:0][ReadyVecW-1:0] vectors_ready_i,
     output logic            [  NumCells-1:0][PrepWantW-1:0] prep_want_o
 );
 
@@ -94,6 +98,8 @@ module mzd_sched_dwrr
   logic           [    NumCells-1:0][ OutAddrW-1:0] out_ptr_q;
   logic           [    NumCells-1:0][RingSizeW-1:0] out_used_q;
   logic           [    NumCells-1:0]                stalled_q;
+  logic           [    NumCells-1:0][ReadyVecW-1:0] ready_q;
+  logic           [    NumCells-1:0]                cut_q;
 
   // loaded job state
   // verilator lint_off UNUSEDSIGNAL
@@ -140,14 +146,47 @@ module mzd_sched_dwrr
   // Turn selection
   // ===========================================================================
 
+  logic           [    NumCells-1:0][ DeficitW-1:0] start_deficit;
+  logic           [    NumCells-1:0][VecCountW-1:0] present;
+  logic           [    NumCells-1:0][   CtxSlotW:0] reserved;
+  logic           [    NumCells-1:0]                covered;
+  logic           [    NumCells-1:0]                drained;
+  logic           [    NumCells-1:0]                slots_full;
   logic           [    NumCells-1:0]                candidate;
   logic                                             candidate_valid;
   logic           [    CellIdxW-1:0]                candidate_pick;
   logic           [    NumCells-1:0]                unused_candidate_grant;
 
+  // A turn cut short by a context in prep is completed by the deficit it kept,
+  // with no new grant. A turn starts only when its ready and reserved contexts
+  // hold its deficit, or when prep can add nothing to it, so the turns of other
+  // cells do not move into the middle of it while prep has not yet taken its
+  // tiles. A reserved slot counts as one quantum.
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
-      candidate[c] = cell_state_i[c] == CellActive && vec_count_q[c] != dispatched_q[c];
+      logic [ DeficitW:0] grant;
+      logic [ DeficitW:0] top;
+      logic [ReadyVecW:0] held_vectors;
+
+      // deficit at the turn start
+      grant = (DeficitW + 1)'({cell_cfg_i[c].weight, QuantumW'(0)});
+      top   = grant + (DeficitW + 1)'(QuantumVectors - 1);
+      if ((cut_q[c] && deficit_q[c] != '0) || deficit_q[c] >= DeficitW'(QuantumVectors)) begin
+        grant = '0;
+      end
+      grant = grant + (DeficitW + 1)'(deficit_q[c]);
+      start_deficit[c] = DeficitW'((grant > top) ? top : grant);
+
+      // contexts against the turn
+      present[c] = vec_count_q[c] - dispatched_q[c];
+      reserved[c] = tiles_held_i[c] - tiles_ready_i[c];
+      held_vectors = (ReadyVecW + 1)'(ready_q[c]) + (ReadyVecW + 1)'({reserved[c], QuantumW'(0)});
+      covered[c] = held_vectors >= (ReadyVecW + 1)'(start_deficit[c]);
+      drained[c] = present[c] <= VecCountW'(ready_q[c]) && reserved[c] == '0;
+      slots_full[c] = tiles_ready_i[c] == (CtxSlotW + 1)'(CtxSlots);
+
+      candidate[c] = cell_state_i[c] == CellActive && present[c] != '0
+                  && (covered[c] || drained[c] || slots_full[c]);
     end
   end
 
@@ -458,20 +497,12 @@ module mzd_sched_dwrr
   // Per-cell accounting
   // ===========================================================================
 
-  logic [DeficitW:0] deficit_sum;
-  logic [DeficitW:0] deficit_top;
-  logic [DeficitW:0] deficit_next;
+  // vectors of ready contexts not yet issued
+  logic [NumCells-1:0][ReadyVecW-1:0] ready_now;
 
-  // A cell gets a new grant only once its deficit is below one quantum, so a
-  // turn cut short is completed by the deficit it kept. Stacking grants would
-  // also split a later turn into a 32- and a 31-vector job.
   always_comb begin
-    deficit_sum = {1'b0, deficit_q[turn_cell_q]} + {cell_cfg_i[turn_cell_q].weight, QuantumW'(0)};
-    deficit_top = {1'b0, cell_cfg_i[turn_cell_q].weight, {QuantumW{1'b1}}};
-    deficit_next = (deficit_q[turn_cell_q] < DeficitW'(QuantumVectors)) ? deficit_sum
-                                                                       : {1'b0, deficit_q[turn_cell_q]};
-    if (deficit_next > deficit_top) begin
-      deficit_next = deficit_top;
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      ready_now[c] = vectors_ready_i[c] - ReadyVecW'(next_index_q[c]);
     end
   end
 
@@ -485,13 +516,18 @@ module mzd_sched_dwrr
       out_ptr_q    <= '0;
       out_used_q   <= '0;
       stalled_q    <= '0;
+      ready_q      <= '0;
+      cut_q        <= '0;
     end else begin
       vec_count_q <= vec_count_i;
       stalled_q   <= in_stalled_i;
+      ready_q     <= ready_now;
 
       for (int unsigned c = 0; c < NumCells; c++) begin
         if (cell_reset_i[c]) begin
           deficit_q[c]    <= '0;
+          ready_q[c]      <= '0;
+          cut_q[c]        <= 1'b0;
           dispatched_q[c] <= '0;
           next_index_q[c] <= '0;
           rd_ptr_q[c]     <= '0;
@@ -501,13 +537,19 @@ module mzd_sched_dwrr
           // deficit
           if (cell_state_i[c] != CellActive) begin
             deficit_q[c] <= '0;
+            cut_q[c]     <= 1'b0;
           end else if (turn_cell_q == CellIdxW'(c)) begin
             if (turn_state_q == TurnStart) begin
-              deficit_q[c] <= DeficitW'(deficit_next);
+              deficit_q[c] <= start_deficit[c];
+              cut_q[c]     <= 1'b0;
             end else if (turn_state_q == JobCheck && !eligible && (present_zero_q || starved)) begin
               deficit_q[c] <= '0;
             end else if (commit) begin
               deficit_q[c] <= deficit_q[c] - DeficitW'(size_q);
+            end
+            if (turn_state_q == JobCheck && !load_ready_q && !present_zero_q
+                && deficit_q[c] != '0) begin
+              cut_q[c] <= 1'b1;
             end
           end
 
@@ -532,29 +574,66 @@ module mzd_sched_dwrr
   // Tiles wanted from prep
   // ===========================================================================
 
-  // A cell wants the tiles of its current grant that no slot holds yet, and
-  // once those are held, the tiles of its next grant. Prep sizes its visits by
-  // this count, so each visit ends where a grant ends, whatever the turn and
-  // deficit state left by earlier traffic.
+  // A cell wants the tiles that its current grant needs beyond its ready
+  // contexts and reserved slots, and once those are held, the tiles of its
+  // next grant. A reserved slot counts as one quantum because its tile count
+  // is known only when prep finishes it.
+  localparam int unsigned OwedW = ReadyVecW + 2;
+
+  logic [NumCells-1:0][PrepWantW-1:0] want;
+  logic [NumCells-1:0]                want_now;
+  logic [NumCells-1:0]                servable;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      logic signed [OwedW-1:0] missing;
+      logic signed [OwedW-1:0] missing_tiles;
+      logic signed [OwedW-1:0] owed;
+      logic signed [OwedW-1:0] next_grant;
+
+      missing = $signed(OwedW'(deficit_q[c]) - OwedW'(ready_now[c]) + OwedW'(QuantumVectors - 1));
+      missing_tiles = missing >>> QuantumW;
+      owed = missing_tiles - $signed(OwedW'(reserved[c]));
+      next_grant = owed + $signed(OwedW'(cell_cfg_i[c].weight));
+      want_now[c] = owed > 0;
+      if (owed > 0) begin
+        want[c] = PrepWantW'(owed);
+      end else if (next_grant > 0) begin
+        want[c] = PrepWantW'(next_grant);
+      end else begin
+        want[c] = '0;
+      end
+
+      // input beyond the held contexts, so a header prep can take
+      servable[c] = slot_free_i[c]
+          && present[c] > VecCountW'(ready_now[c]) + VecCountW'({reserved[c], QuantumW'(0)});
+    end
+  end
+
+  // The next grant of the turn cell is asked for only once no other cell wants
+  // tiles that prep can take now. Every other cell has its turn first, and
+  // prep visits cells in cell order, so it would otherwise fill the turn cell
+  // as soon as its slots free and leave the next cell short at its turn. A
+  // cell without input beyond its contexts holds nobody back, because its
+  // next header may not have arrived.
+  logic                               others_wait;
   logic [NumCells-1:0][PrepWantW-1:0] want_q;
+
+  always_comb begin
+    others_wait = 1'b0;
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      if (CellIdxW'(c) != turn_cell_q && want[c] != '0 && servable[c]) begin
+        others_wait = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCells; c++) begin
-        logic signed [PrepWantW+1:0] owed;
-        logic signed [PrepWantW+1:0] next_grant;
-        owed = (PrepWantW + 2)'(deficit_q[c][DeficitW-1:QuantumW]) + (PrepWantW + 2)'(deficit_q[c][QuantumW-1:0] != '0)
-             - (PrepWantW + 2)'(tiles_held_i[c]);
-        next_grant = owed + (PrepWantW + 2)'(cell_cfg_i[c].weight);
-        if (owed > 0) begin
-          want_q[c] <= PrepWantW'(owed);
-        end else if (next_grant > 0) begin
-          want_q[c] <= PrepWantW'(next_grant);
-        end else begin
-          want_q[c] <= '0;
-        end
+        want_q[c] <= (CellIdxW'(c) == turn_cell_q && !want_now[c] && others_wait) ? '0 : want[c];
       end
     end
   end
@@ -602,6 +681,29 @@ module mzd_sched_dwrr
   a_accept_cell :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_fire |-> job_q.cell_id == rd_q.cell_id);
+
+  a_cut_turn_no_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_state_q == TurnStart && turn_active && cut_q[turn_cell_q] && turn_deficit != '0
+      |=> turn_deficit <= $past(
+      turn_deficit
+  ));
+
+  // a turn that starts with its deficit in ready contexts never meets one in prep
+  logic turn_covered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_covered_q <= 1'b0;
+    end else if (turn_state_q == TurnStart) begin
+      turn_covered_q <= ready_q[turn_cell_q] >= ReadyVecW'(start_deficit[turn_cell_q]);
+    end
+  end
+
+  a_covered_turn_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_state_q == JobCheck && turn_active && turn_covered_q && turn_deficit != '0
+      |-> load_ready_q);
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell_assert
     a_deficit_capped :

@@ -8,34 +8,37 @@ module mzd_sched_slots
     parameter  mzd_pkg::mzd_cfg_t Cfg        = mzd_pkg::MzdCfgDefault,
     localparam int unsigned       NumCells   = Cfg.num_cells,
     localparam int unsigned       CellIdxW   = mzd_cell_idx_w(Cfg.num_cells),
-    localparam int unsigned       StreamCntW = 4
+    localparam int unsigned       StreamCntW = 4,
+    localparam int unsigned       ReadyVecW  = $clog2(CtxSlots * TileVecMax + 1)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  mzd_cell_state_e [NumCells-1:0]               cell_state_i,
-    input  logic            [NumCells-1:0]               cell_reset_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  mzd_cell_state_e [NumCells-1:0]                cell_state_i,
+    input  logic            [NumCells-1:0]                cell_reset_i,
     // prep
-    output logic            [NumCells-1:0]               slot_free_o,
-    input  logic                                         slot_take_valid_i,
-    input  logic            [   CellW-1:0]               slot_take_cell_i,
-    input  logic                                         ctx_done_valid_i,
-    input  logic            [   CellW-1:0]               ctx_done_cell_i,
-    input  mzd_tile_meta_t                               ctx_done_meta_i,
-    output logic            [NumCells-1:0][CtxSlotW-1:0] fill_slot_o,
-    output logic            [NumCells-1:0]               fill_live_o,
+    output logic            [NumCells-1:0]                slot_free_o,
+    input  logic                                          slot_take_valid_i,
+    input  logic            [   CellW-1:0]                slot_take_cell_i,
+    input  logic                                          ctx_done_valid_i,
+    input  logic            [   CellW-1:0]                ctx_done_cell_i,
+    input  mzd_tile_meta_t                                ctx_done_meta_i,
+    output logic            [NumCells-1:0][ CtxSlotW-1:0] fill_slot_o,
+    output logic            [NumCells-1:0]                fill_live_o,
     // dispatch
-    input  logic                                         use_valid_i,
-    input  logic            [   CellW-1:0]               use_cell_i,
-    input  logic                                         use_last_i,
-    output logic            [NumCells-1:0]               cur_ready_o,
-    output logic            [NumCells-1:0][CtxSlotW-1:0] cur_slot_o,
-    output mzd_tile_meta_t  [NumCells-1:0]               cur_meta_o,
+    input  logic                                          use_valid_i,
+    input  logic            [   CellW-1:0]                use_cell_i,
+    input  logic                                          use_last_i,
+    output logic            [NumCells-1:0]                cur_ready_o,
+    output logic            [NumCells-1:0][ CtxSlotW-1:0] cur_slot_o,
+    output mzd_tile_meta_t  [NumCells-1:0]                cur_meta_o,
     // context streams
-    input  logic                                         stream_end_valid_i,
-    input  logic            [   CellW-1:0]               stream_end_cell_i,
-    input  logic            [CtxSlotW-1:0]               stream_end_slot_i,
-    output logic            [NumCells-1:0][CtxSlots-1:0] slot_live_o,
-    output logic            [NumCells-1:0][  CtxSlotW:0] tiles_held_o
+    input  logic                                          stream_end_valid_i,
+    input  logic            [   CellW-1:0]                stream_end_cell_i,
+    input  logic            [CtxSlotW-1:0]                stream_end_slot_i,
+    output logic            [NumCells-1:0][ CtxSlots-1:0] slot_live_o,
+    output logic            [NumCells-1:0][   CtxSlotW:0] tiles_held_o,
+    output logic            [NumCells-1:0][   CtxSlotW:0] tiles_ready_o,
+    output logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o
 );
 
   typedef enum logic [1:0] {
@@ -199,11 +202,18 @@ module mzd_sched_slots
       cur_meta_o[c].hdr_beats = meta_q[c][cur_ptr_q[c]].hdr_beats;
       cur_meta_o[c].vec_beats = meta_q[c][cur_ptr_q[c]].vec_beats;
 
+      // tiles with jobs still to issue
       tiles_held_o[c] = '0;
+      tiles_ready_o[c] = '0;
+      vectors_ready_o[c] = '0;
       for (int unsigned s = 0; s < CtxSlots; s++) begin
         slot_live_o[c][s] = state_q[c][s] != SlotFree;
         tiles_held_o[c] = tiles_held_o[c] + (CtxSlotW + 1)'(state_q[c][s] == SlotReserved
             || (state_q[c][s] == SlotReady && !last_q[c][s]));
+        if (state_q[c][s] == SlotReady && !last_q[c][s]) begin
+          tiles_ready_o[c]   = tiles_ready_o[c] + 1'b1;
+          vectors_ready_o[c] = vectors_ready_o[c] + ReadyVecW'(meta_q[c][s].count);
+        end
       end
     end
   end

@@ -36,6 +36,7 @@ module mzd_progress_sva
     input logic            [           2:0]                turn_state_i,
     input logic            [  CellIdxW-1:0]                turn_cell_i,
     input logic            [  NumCells-1:0][ DeficitW-1:0] deficit_i,
+    input logic            [  NumCells-1:0]                candidate_i,
     input logic                                            load_ready_i,
     input logic            [ VecCountW-1:0]                load_present_i
 );
@@ -105,9 +106,13 @@ module mzd_progress_sva
 
       out_size = cell_cfg_i[c].out_size;
       room_needed = (out_size < RingSizeW'(RoomMax)) ? out_size : RingSizeW'(RoomMax);
+
+      // a cell whose turn its contexts do not yet hold waits for prep, as a
+      // cell whose current context is in prep does
       waiting[c] = cell_state_i[c] == CellActive && cur_ready_i[c] && !jobs_full_i[c]
                 && vec_count_i[c] - dispatched_q[c] >= VecCountW'(QuantumVectors)
-                && out_used_q[c] <= out_size && out_size - out_used_q[c] >= room_needed;
+                && out_used_q[c] <= out_size && out_size - out_used_q[c] >= room_needed
+                && candidate_i[c];
 
       served[c] = 1'b0;
       for (int e = 0; e < NumEngines; e++) begin
@@ -191,6 +196,7 @@ bind mzd_sched mzd_progress_sva #(
     .turn_state_i    (u_dwrr.turn_state_q),
     .turn_cell_i     (u_dwrr.turn_cell_q),
     .deficit_i       (u_dwrr.deficit_q),
+    .candidate_i     (u_dwrr.candidate),
     .load_ready_i    (u_dwrr.load_ready_q),
     .load_present_i  (u_dwrr.load_present_q)
 );

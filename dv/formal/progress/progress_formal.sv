@@ -8,7 +8,8 @@ module progress_formal
     parameter  int unsigned NumCells   = 2,
     parameter  int unsigned NumEngines = 1,
     localparam int unsigned CellIdxW   = mzd_cell_idx_w(NumCells),
-    localparam int unsigned EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1
+    localparam int unsigned EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1,
+    localparam int unsigned ReadyVecW  = $clog2(CtxSlots * TileVecMax + 1)
 ) (
     input logic                                            clk_i,
     input logic                                            rst_ni,
@@ -27,7 +28,11 @@ module progress_formal
     input logic            [NumEngines-1:0]                rd_req_ready_i,
     input logic                                            out_free_valid_i,
     input logic            [     CellW-1:0]                out_free_cell_i,
-    input logic            [    OutAddrW:0]                out_free_beats_i
+    input logic            [    OutAddrW:0]                out_free_beats_i,
+    input logic            [  NumCells-1:0]                slot_free_i,
+    input logic            [  NumCells-1:0][   CtxSlotW:0] tiles_held_i,
+    input logic            [  NumCells-1:0][   CtxSlotW:0] tiles_ready_i,
+    input logic            [  NumCells-1:0][ReadyVecW-1:0] vectors_ready_i
 );
 
   localparam mzd_cfg_t Cfg = '{
@@ -52,20 +57,21 @@ module progress_formal
   // Device under test
   // ===========================================================================
 
-  logic        [NumEngines-1:0] job_valid;
-  mzd_job_t    [NumEngines-1:0] job;
-  logic        [NumEngines-1:0] rd_req_valid;
-  mzd_rd_req_t [NumEngines-1:0] rd_req;
-  logic                         dispatch_valid;
-  logic        [     CellW-1:0] dispatch_cell;
-  logic        [EngineIdxW-1:0] dispatch_engine;
-  logic                         dispatch_last;
-  logic        [     InAddrW:0] dispatch_release;
-  logic        [ RecBeatsW-1:0] dispatch_rec;
-  logic                         accept_valid;
-  logic        [EngineIdxW-1:0] accept_engine;
-  logic        [     CellW-1:0] accept_cell;
-  logic        [  CtxSlotW-1:0] accept_slot;
+  logic        [NumEngines-1:0]                job_valid;
+  mzd_job_t    [NumEngines-1:0]                job;
+  logic        [NumEngines-1:0]                rd_req_valid;
+  mzd_rd_req_t [NumEngines-1:0]                rd_req;
+  logic                                        dispatch_valid;
+  logic        [     CellW-1:0]                dispatch_cell;
+  logic        [EngineIdxW-1:0]                dispatch_engine;
+  logic                                        dispatch_last;
+  logic        [     InAddrW:0]                dispatch_release;
+  logic        [ RecBeatsW-1:0]                dispatch_rec;
+  logic                                        accept_valid;
+  logic        [EngineIdxW-1:0]                accept_engine;
+  logic        [     CellW-1:0]                accept_cell;
+  logic        [  CtxSlotW-1:0]                accept_slot;
+  logic        [  NumCells-1:0][PrepWantW-1:0] unused_prep_want;
 
   mzd_sched_dwrr #(
       .Cfg(Cfg)
@@ -101,7 +107,12 @@ module progress_formal
       .accept_valid_o    (accept_valid),
       .accept_engine_o   (accept_engine),
       .accept_cell_o     (accept_cell),
-      .accept_slot_o     (accept_slot)
+      .accept_slot_o     (accept_slot),
+      .slot_free_i       (slot_free_i),
+      .tiles_held_i      (tiles_held_i),
+      .tiles_ready_i     (tiles_ready_i),
+      .vectors_ready_i   (vectors_ready_i),
+      .prep_want_o       (unused_prep_want)
   );
 
   // ===========================================================================
@@ -206,10 +217,13 @@ module progress_formal
     for (int c = 0; c < NumCells; c++) begin
       room_needed[c] = (out_size_q[c] < RingSizeW'(QuantumVectors * RecBeatsMax))
                      ? WaitW'(out_size_q[c]) : WaitW'(QuantumVectors * RecBeatsMax);
+      // a cell whose turn its contexts do not yet hold waits for prep, as a
+      // cell whose current context is in prep does
       waiting[c] = cell_state_i[c] == CellActive && cur_ready_i[c] && !jobs_full_i[c]
                 && vec_count_i[c] - dispatched_q[c] >= VecCountW'(QuantumVectors)
                 && out_used_q[c] <= out_size_q[c]
-                && WaitW'(out_size_q[c] - out_used_q[c]) >= room_needed[c];
+                && WaitW'(out_size_q[c] - out_used_q[c]) >= room_needed[c]
+                && u_dut.candidate[c];
       served[c] = 1'b0;
       for (int e = 0; e < NumEngines; e++) begin
         if (job_valid[e] && job_ready_i[e] && job[e].cell_id == CellW'(c)) begin

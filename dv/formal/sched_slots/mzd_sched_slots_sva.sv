@@ -5,30 +5,33 @@
 module mzd_sched_slots_sva
   import mzd_pkg::*;
 #(
-    parameter  mzd_pkg::mzd_cfg_t Cfg      = mzd_pkg::MzdCfgDefault,
-    localparam int unsigned       NumCells = Cfg.num_cells,
-    localparam int unsigned       CellIdxW = mzd_cell_idx_w(Cfg.num_cells)
+    parameter  mzd_pkg::mzd_cfg_t Cfg       = mzd_pkg::MzdCfgDefault,
+    localparam int unsigned       NumCells  = Cfg.num_cells,
+    localparam int unsigned       CellIdxW  = mzd_cell_idx_w(Cfg.num_cells),
+    localparam int unsigned       ReadyVecW = $clog2(CtxSlots * TileVecMax + 1)
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input mzd_cell_state_e [NumCells-1:0]               cell_state_i,
-    input logic            [NumCells-1:0]               cell_reset_i,
-    input logic                                         slot_take_valid_i,
-    input logic            [   CellW-1:0]               slot_take_cell_i,
-    input logic                                         ctx_done_valid_i,
-    input logic            [   CellW-1:0]               ctx_done_cell_i,
-    input mzd_tile_meta_t                               ctx_done_meta_i,
-    input logic            [NumCells-1:0][CtxSlotW-1:0] fill_slot_o,
-    input logic            [NumCells-1:0]               fill_live_o,
-    input logic                                         use_valid_i,
-    input logic            [   CellW-1:0]               use_cell_i,
-    input logic                                         use_last_i,
-    input logic            [NumCells-1:0]               cur_ready_o,
-    input logic            [NumCells-1:0][CtxSlotW-1:0] cur_slot_o,
-    input mzd_tile_meta_t  [NumCells-1:0]               cur_meta_o,
-    input logic                                         stream_end_valid_i,
-    input logic            [   CellW-1:0]               stream_end_cell_i,
-    input logic            [CtxSlotW-1:0]               stream_end_slot_i
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input mzd_cell_state_e [NumCells-1:0]                cell_state_i,
+    input logic            [NumCells-1:0]                cell_reset_i,
+    input logic                                          slot_take_valid_i,
+    input logic            [   CellW-1:0]                slot_take_cell_i,
+    input logic                                          ctx_done_valid_i,
+    input logic            [   CellW-1:0]                ctx_done_cell_i,
+    input mzd_tile_meta_t                                ctx_done_meta_i,
+    input logic            [NumCells-1:0][ CtxSlotW-1:0] fill_slot_o,
+    input logic            [NumCells-1:0]                fill_live_o,
+    input logic                                          use_valid_i,
+    input logic            [   CellW-1:0]                use_cell_i,
+    input logic                                          use_last_i,
+    input logic            [NumCells-1:0]                cur_ready_o,
+    input logic            [NumCells-1:0][ CtxSlotW-1:0] cur_slot_o,
+    input mzd_tile_meta_t  [NumCells-1:0]                cur_meta_o,
+    input logic                                          stream_end_valid_i,
+    input logic            [   CellW-1:0]                stream_end_cell_i,
+    input logic            [CtxSlotW-1:0]                stream_end_slot_i,
+    input logic            [NumCells-1:0][   CtxSlotW:0] tiles_ready_o,
+    input logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o
 );
 
   // ===========================================================================
@@ -111,6 +114,7 @@ module mzd_sched_slots_sva
   logic [NumCells-1:0] cur_slot_ok;
   logic [NumCells-1:0] cur_tag_ok;
   logic [NumCells-1:0] reset_ok;
+  logic [NumCells-1:0] ready_count_ok;
   logic                stream_end_ok;
 
   always_comb begin
@@ -120,6 +124,8 @@ module mzd_sched_slots_sva
       cur_finished[c] = tags_q[c].size() != 0;
       cur_slot_ok[c] = int'(cur_slot_o[c]) == use_tile_q[c] % CtxSlots;
       cur_tag_ok[c] = tags_q[c].size() != 0 && cur_meta_o[c].hdr.tag == tags_q[c][0];
+      ready_count_ok[c] = int'(tiles_ready_o[c]) == tags_q[c].size()
+          && (!cur_ready_o[c] || vectors_ready_o[c] >= ReadyVecW'(cur_meta_o[c].hdr.count));
       reset_ok[c] = reserved_q[c] == 0 && !keep[c];
       for (int s = 0; s < CtxSlots; s++) begin
         if (inflight_q[c][s] != 0) begin
@@ -154,6 +160,13 @@ module mzd_sched_slots_sva
 
     a_cur_tag :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cur_ready_o[c] |-> cur_tag_ok[c]);
+
+    // the finished tiles with jobs left, the current one first
+    a_ready_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ready_count_ok[c]);
+
+    a_ready_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cur_ready_o[c] == (tiles_ready_o[c] != '0));
 
     // neighbours: a cell restarts with no prep work and no stream left
     a_reset_clean :
@@ -194,5 +207,7 @@ bind mzd_sched_slots mzd_sched_slots_sva #(
     .cur_meta_o        (cur_meta_o),
     .stream_end_valid_i(stream_end_valid_i),
     .stream_end_cell_i (stream_end_cell_i),
-    .stream_end_slot_i (stream_end_slot_i)
+    .stream_end_slot_i (stream_end_slot_i),
+    .tiles_ready_o     (tiles_ready_o),
+    .vectors_ready_o   (vectors_ready_o)
 );

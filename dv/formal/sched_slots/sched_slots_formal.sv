@@ -25,18 +25,22 @@ module sched_slots_formal
   localparam mzd_cfg_t Cfg = '{num_cells: 2, nr_max: 4, k_max: 4, num_engines: 1};
   localparam int unsigned NumCells = 2;
   localparam int unsigned TileNoW = 4;
+  localparam int unsigned ReadyVecW = $clog2(CtxSlots * TileVecMax + 1);
 
   // ===========================================================================
   // Device under test
   // ===========================================================================
 
-  logic           [NumCells-1:0]               slot_free;
-  logic           [NumCells-1:0][CtxSlotW-1:0] fill_slot;
-  logic           [NumCells-1:0]               fill_live;
-  logic           [NumCells-1:0]               cur_ready;
-  logic           [NumCells-1:0][CtxSlotW-1:0] cur_slot;
-  mzd_tile_meta_t [NumCells-1:0]               cur_meta;
-  logic           [NumCells-1:0][CtxSlots-1:0] slot_live;
+  logic           [NumCells-1:0]                slot_free;
+  logic           [NumCells-1:0][ CtxSlotW-1:0] fill_slot;
+  logic           [NumCells-1:0]                fill_live;
+  logic           [NumCells-1:0]                cur_ready;
+  logic           [NumCells-1:0][ CtxSlotW-1:0] cur_slot;
+  mzd_tile_meta_t [NumCells-1:0]                cur_meta;
+  logic           [NumCells-1:0][ CtxSlots-1:0] slot_live;
+  logic           [NumCells-1:0][   CtxSlotW:0] tiles_held;
+  logic           [NumCells-1:0][   CtxSlotW:0] tiles_ready;
+  logic           [NumCells-1:0][ReadyVecW-1:0] vectors_ready;
 
   mzd_sched_slots #(
       .Cfg(Cfg)
@@ -62,7 +66,10 @@ module sched_slots_formal
       .stream_end_valid_i(stream_end_valid_i),
       .stream_end_cell_i (stream_end_cell_i),
       .stream_end_slot_i (stream_end_slot_i),
-      .slot_live_o       (slot_live)
+      .slot_live_o       (slot_live),
+      .tiles_held_o      (tiles_held),
+      .tiles_ready_o     (tiles_ready),
+      .vectors_ready_o   (vectors_ready)
   );
 
   // ===========================================================================
@@ -205,6 +212,17 @@ module sched_slots_formal
         a_cur_finished : assert (use_tile_q[c] != fill_tile_q[c]);
         a_cur_slot : assert (cur_slot[c] == use_tile_q[c][1:0]);
         a_cur_tag : assert (cur_meta[c].hdr.tag == TagW'({CellW'(c), use_tile_q[c]}));
+        a_ready_vectors : assert (vectors_ready[c] >= ReadyVecW'(cur_meta[c].hdr.count));
+      end
+
+      // the counts the turns read: finished tiles with jobs left, the current
+      // one first, and the tiles in prep
+      if (live) begin
+        a_ready_tiles : assert (4'(tiles_ready[c]) == 4'(fill_tile_q[c] - use_tile_q[c]));
+        a_ready_first : assert (cur_ready[c] == (tiles_ready[c] != '0));
+        a_held_tiles :
+        assert (tiles_held[c] >= tiles_ready[c]
+            && 3'(tiles_held[c] - tiles_ready[c]) >= reserved_q[c]);
       end
     end
   end

@@ -231,6 +231,8 @@ module tb_mzd_sched;
   bit engine_hold[NumEngines];
   int rd_ready_pct;
   int ctx_ready_pct;
+  int arrive_share[NumCells];  // eighths of a one-beat-a-cycle input, 0 sends in bursts
+  int unsigned arrive_seed;
 
   // ===========================================================================
   // Model state
@@ -241,6 +243,7 @@ module tb_mzd_sched;
   int in_free[NumCells];
   int in_wp[NumCells];
   int cur_left[NumCells];
+  int part_sent[NumCells];
   int vec_sent[NumCells];
   int vec_disp[NumCells];
   int prep_index[NumCells];
@@ -275,6 +278,14 @@ module tb_mzd_sched;
   int          prep_count;
   int          prep_word;
   tile_t       prep_tile;
+
+  // a front stage of prep_front cycles overlaps the back stage, 0 runs them in turn
+  int          prep_front;
+  bit          front_full;
+  int          front_left;
+  int          front_cell;
+  tile_t       front_tile;
+  int          prep_inflight     [NumCells];
 
   // statistics
   int          disp_log_cell     [       $];
@@ -318,6 +329,7 @@ module tb_mzd_sched;
     in_free[c]    = int'(cell_cfg[c].in_size);
     in_wp[c]      = 0;
     cur_left[c]   = 0;
+    part_sent[c]  = 0;
     vec_sent[c]   = 0;
     vec_disp[c]   = 0;
     prep_index[c] = 0;
@@ -332,85 +344,141 @@ module tb_mzd_sched;
   // Model process
   // ===========================================================================
 
-  task automatic model_sender();
+  // the cell that receives the input beat of this cycle in arrival mode
+  function automatic int arrive_pick();
+    int total;
+    int draw;
+    total = 0;
+    for (int c = 0; c < NumCells; c++) total += arrive_share[c];
+    if (total == 0) return -1;
+    arrive_seed = arrive_seed * 32'd1664525 + 32'd1013904223;
+    draw = int'(arrive_seed >> 8) % total;
     for (int c = 0; c < NumCells; c++) begin
-      for (int b = 0; b < burst[c]; b++) begin
+      if (draw < arrive_share[c]) return c;
+      draw -= arrive_share[c];
+    end
+    return -1;
+  endfunction
+
+  function automatic tile_t next_tile(input int c);
+    tile_t t;
+    t.nt_m1 = tile_nt_m1[c];
+    t.nr_m1 = tile_nr_m1[c];
+    t.count = tile_count[c];
+    t.prior_beats = tile_prior[c];
+    t.hdr_beats = 1 + ((t.nr_m1 + 1) * (t.nt_m1 + 1) + 7) / 8;
+    t.vec_beats = (t.nr_m1 + 1 + 7) / 8 + t.prior_beats;
+    t.seq = tile_seq_next[c];
+    t.tag = (c << 12) ^ (t.seq & 32'hfff);
+    t.vec0_off = 0;
+    return t;
+  endfunction
+
+  task automatic model_sender();
+    int arrive;
+    arrive = arrive_pick();
+    for (int c = 0; c < NumCells; c++) begin
+      int beats;
+      int packet;
+      beats = (arrive_share[c] != 0) ? int'(arrive == c) : burst[c];
+      for (int b = 0; b < beats; b++) begin
         if (!send_on[c] || cell_state[c] != CellActive) break;
+        if (cur_left[c] == 0 && tiles_left[c] == 0) break;
+        packet = (cur_left[c] == 0) ? next_tile(c).hdr_beats :
+            tiles[c][tiles[c].size()-1].vec_beats;
+
+        // arrival mode stores a packet beat by beat, burst mode whole
+        if (arrive_share[c] != 0) begin
+          if (in_free[c] < 1) break;
+          in_free[c]--;
+          in_wp[c] = (in_wp[c] + 1) % int'(cell_cfg[c].in_size);
+          part_sent[c]++;
+          if (part_sent[c] < packet) continue;
+          part_sent[c] = 0;
+        end else begin
+          if (in_free[c] < packet) break;
+          in_free[c] -= packet;
+          in_wp[c] = (in_wp[c] + packet) % int'(cell_cfg[c].in_size);
+        end
+
         if (cur_left[c] == 0) begin
           tile_t t;
-          if (tiles_left[c] == 0) break;
-          t.nt_m1 = tile_nt_m1[c];
-          t.nr_m1 = tile_nr_m1[c];
-          t.count = tile_count[c];
-          t.prior_beats = tile_prior[c];
-          t.hdr_beats = 1 + ((t.nr_m1 + 1) * (t.nt_m1 + 1) + 7) / 8;
-          t.vec_beats = (t.nr_m1 + 1 + 7) / 8 + t.prior_beats;
-          t.seq = tile_seq_next[c];
-          t.tag = (c << 12) ^ (t.seq & 32'hfff);
-          if (in_free[c] < t.hdr_beats) break;
-          in_free[c] -= t.hdr_beats;
-          in_wp[c]   = (in_wp[c] + t.hdr_beats) % int'(cell_cfg[c].in_size);
+          t = next_tile(c);
           t.vec0_off = in_wp[c];
           tiles[c].push_back(t);
           tile_seq_next[c]++;
           cur_left[c] = t.count;
           if (tiles_left[c] > 0) tiles_left[c]--;
         end else begin
-          int vb;
-          vb = tiles[c][tiles[c].size()-1].vec_beats;
-          if (in_free[c] < vb) break;
-          in_free[c] -= vb;
-          in_wp[c] = (in_wp[c] + vb) % int'(cell_cfg[c].in_size);
           cur_left[c]--;
           vec_sent[c]++;
         end
       end
+
       vec_count[c] <= VecCountW'(visible(c));
       if (cur_left[c] > 0) begin
-        in_stalled[c] <= in_free[c] < tiles[c][tiles[c].size()-1].vec_beats;
+        packet = tiles[c][tiles[c].size()-1].vec_beats;
       end else begin
-        in_stalled[c] <= in_free[c] < HdrLargest;
+        packet = (part_sent[c] != 0) ? next_tile(c).hdr_beats : HdrLargest;
       end
+      in_stalled[c] <= in_free[c] < packet - part_sent[c];
     end
   endtask
 
   task automatic model_prep();
+    prep_state_e entry;
+    bit back_idle;
+    int pick;
     slot_take_valid <= 1'b0;
     ctx_done_valid  <= 1'b0;
-    unique case (prep_state)
-      // the cell choice of mzd_prep: a visit takes the tiles its cell wants
-      // at the start, then the next cell with a header, a free slot and
-      // wanted tiles, and it ends early when its cell has no header or slot
-      PrepIdle: begin
-        int pick;
-        ctx_wr_valid <= 1'b0;
-        pick = -1;
-        if (!(prep_index[prep_rr] < tiles[prep_rr].size() && slot_free[prep_rr])) prep_left = 0;
-        if (prep_left > 0) begin
-          pick = prep_rr;
-          prep_left--;
-        end else begin
-          for (int i = 1; i <= NumCells && pick < 0; i++) begin
-            int c;
-            c = (prep_rr + i) % NumCells;
-            if (prep_index[c] < tiles[c].size() && slot_free[c] && prep_want[c] != '0) begin
-              pick      = c;
-              prep_rr   = c;
-              prep_left = int'(prep_want[c]) - 1;
-            end
+    entry = prep_state;
+    back_idle = entry == PrepIdle;
+
+    // the cell choice of mzd_prep: a visit takes the tiles its cell wants at
+    // the start, then the next cell with a header, a free slot and wanted
+    // tiles, and it ends early when its cell has no header or slot
+    pick = -1;
+    if ((prep_front == 0) ? back_idle : !front_full) begin
+      if (!(prep_index[prep_rr] < tiles[prep_rr].size() && slot_free[prep_rr])) prep_left = 0;
+      if (prep_left > 0) begin
+        pick = prep_rr;
+        prep_left--;
+      end else begin
+        for (int i = 1; i <= NumCells && pick < 0; i++) begin
+          int c;
+          c = (prep_rr + i) % NumCells;
+          if (prep_index[c] < tiles[c].size() && slot_free[c] && prep_want[c] != '0) begin
+            pick      = c;
+            prep_rr   = c;
+            prep_left = int'(prep_want[c]) - 1;
           end
         end
-        if (pick >= 0) begin
-          prep_cell = pick;
-          prep_tile = tiles[pick][prep_index[pick]];
-          prep_index[pick]++;
-          prep_count = prep_delay;
-          slot_take_valid <= 1'b1;
-          slot_take_cell  <= CellW'(pick);
-          prep_busy[pick] <= 1'b1;
-          prep_state = PrepWait;
-        end
       end
+    end
+    if (pick >= 0) begin
+      slot_take_valid <= 1'b1;
+      slot_take_cell  <= CellW'(pick);
+      prep_inflight[pick]++;
+      front_full = 1;
+      front_left = prep_front;
+      front_cell = pick;
+      front_tile = tiles[pick][prep_index[pick]];
+      prep_index[pick]++;
+    end else if (front_full && front_left > 0) begin
+      front_left--;
+    end
+
+    // handoff to the back stage, which waits and then writes the context
+    if (front_full && front_left == 0 && back_idle) begin
+      front_full = 0;
+      prep_cell  = front_cell;
+      prep_tile  = front_tile;
+      prep_count = prep_delay;
+      prep_state = PrepWait;
+    end
+
+    unique case (entry)
+      PrepIdle: ctx_wr_valid <= 1'b0;
       PrepWait: begin
         if (prep_count > 0) prep_count--;
         else if (!prep_hold[prep_cell]) begin
@@ -450,11 +518,12 @@ module tb_mzd_sched;
         end
       end
       PrepDone: begin
-        prep_busy[prep_cell] <= 1'b0;
+        prep_inflight[prep_cell]--;
         prep_state = PrepIdle;
       end
-      default: prep_state = PrepIdle;
+      default:  prep_state = PrepIdle;
     endcase
+    for (int c = 0; c < NumCells; c++) prep_busy[c] <= prep_inflight[c] != 0;
   endtask
 
   // checks every accepted job against the model of its cell
@@ -762,6 +831,7 @@ module tb_mzd_sched;
       tile_prior[c] = 1;
       vec_limit[c] = 32'h7fff_ffff;
       burst[c] = 1;
+      arrive_share[c] = 0;
       prep_hold[c] = 0;
       drain_stall[c] = 0;
       drain_busy_force[c] = 0;
@@ -801,6 +871,10 @@ module tb_mzd_sched;
     prep_state = PrepIdle;
     prep_rr = NumCells - 1;
     prep_left = 0;
+    prep_front = 0;
+    front_full = 0;
+    front_left = 0;
+    for (int c = 0; c < NumCells; c++) prep_inflight[c] = 0;
     wait_cycles(4);
     rst_n = 1'b1;
     wait_cycles(2);

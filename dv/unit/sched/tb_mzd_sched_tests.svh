@@ -34,7 +34,11 @@ task automatic wait_jobs(input int c, input int jobs, input int limit);
 endtask
 
 task automatic wait_prepped(input int c, input int tiles_done, input int limit);
-  for (int n = 0; n < limit && !(prep_index[c] >= tiles_done && prep_state == PrepIdle); n++)
+  for (
+      int n = 0;
+      n < limit && !(prep_index[c] >= tiles_done && prep_state == PrepIdle && !front_full);
+      n++
+  )
     wait_cycles(1);
   wait_cycles(4);
 endtask
@@ -256,11 +260,21 @@ endfunction
 // 111 of mzd_prep, so 32-vector tiles load prep about as much as at the top.
 localparam int PrepWaitSlow = 85;
 
+// front stage of mzd_prep at Nr 8: header request, five beats, Gram matrix
+localparam int PrepFront = 50;
+
+// seeds of the input arrival in the arrival and tile-of-33 cases
+localparam int ArriveSeeds[4] = '{1, 2, 3, 4};
+
 // With lead cells, those cells first send lead_tiles tiles alone and drain,
 // so the DWRR turn and prep's choice start the measured part away from cell 0.
+// A seed other than zero shares one input beat a cycle among the cells in
+// proportion to their weights, drawn from that seed, and runs prep as two
+// overlapping stages as mzd_prep does.
 task automatic test_fairness(input string name, input int count, input int prior,
                              input int prep_wait, input int lead_cells = 0,
-                             input int lead_tiles = 0);
+                             input int lead_tiles = 0, input int last_count = 0,
+                             input int seed = 0);
   int     weights     [4] = '{4, 2, 1, 1};
   int     sizes       [4] = '{512, 256, 128, 128};
   int     bases       [4] = '{0, 512, 768, 896};
@@ -279,7 +293,11 @@ task automatic test_fairness(input string name, input int count, input int prior
     tile_count[c] = count;
     tile_prior[c] = prior;
     send_on[c] = lead_cells == 0;
+    if (seed != 0) arrive_share[c] = weights[c];
   end
+  if (last_count != 0) tile_count[3] = last_count;
+  arrive_seed = seed;
+  if (seed != 0) prep_front = PrepFront;
   for (int c = 0; c < 4; c++) pulse_enable(c);
 
   // lead phase, then a fresh log
@@ -323,7 +341,8 @@ task automatic test_fairness(input string name, input int count, input int prior
     fail("not every cell was dispatched");
   end else begin
     window_counts(first_job, low, high, windows);
-    $display("  %0d windows of %0d vectors from job %0d on:", windows, WindowVectors, first_job);
+    $display("  %0d windows of %0d vectors from job %0d (cycle %0d) on:", windows, WindowVectors,
+             first_job, disp_log_time[first_job] - start_cycle);
     for (int c = 0; c < 4; c++) begin
       int target;
       int limit;
@@ -742,6 +761,14 @@ initial begin
     test_fairness("sched_dwrr_fairness", 256, 1, 16);
     test_fairness("sched_dwrr_fairness_tile32", 32, 0, PrepWaitSlow);
     test_fairness("sched_dwrr_fairness_tile32_lead", 32, 0, PrepWaitSlow, 'b0001, 1);
+    foreach (ArriveSeeds[i]) begin
+      test_fairness($sformatf("sched_dwrr_fairness_arrival/%0d", ArriveSeeds[i]), 32, 0,
+                    PrepWaitSlow, 0, 0, 0, ArriveSeeds[i]);
+    end
+    foreach (ArriveSeeds[i]) begin
+      test_fairness($sformatf("sched_dwrr_fairness_tile33/%0d", ArriveSeeds[i]), 256, 0,
+                    PrepWaitSlow, 0, 0, 33, ArriveSeeds[i]);
+    end
   end else begin
     test_state();
     test_sizing();
