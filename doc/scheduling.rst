@@ -289,6 +289,19 @@ and length, tag, vector offset, header and vector beats) are kept in flops for
 every slot. The reciprocals and sigma^2 reach the engine only through word 0
 of the stream.
 
+The slots give the DWRR turns and the prep requests of section 2.4 three
+counts per cell, listed in the following table. Prep finishes the slots of a
+cell in ring order, so the ready tiles with jobs left start at the current
+slot and are followed by the reserved ones.
+
+=================  ===============================================================
+Count              Value
+=================  ===============================================================
+``tiles_held``     slots that are reserved, or ready with jobs left to issue
+``tiles_ready``    slots that are ready with jobs left to issue
+``vectors_ready``  sum of the tile counts of those ready slots, 0 to 1,024
+=================  ===============================================================
+
 2.3 Job Sizing
 --------------
 
@@ -330,24 +343,44 @@ four layers gives jobs of 21 vectors.
 2.4 DWRR and Deficit Rules
 --------------------------
 
-Deficit weighted round robin over cells picks whose jobs are issued. A cell
-is a candidate for a turn when it is ACTIVE and has input that has not been
-issued. Turns pass in cell order, starting after the cell of the last turn.
+Deficit weighted round robin over cells picks whose jobs are issued. Turns
+pass in cell order, starting after the cell of the last turn. A cell is a
+candidate for a turn when it is ACTIVE, has input that has not been issued,
+and one of the following holds:
+
+* its ready contexts and reserved slots hold the deficit that its turn starts
+  with. The held vectors are those of its ready tiles not yet issued, plus 32
+  for every reserved slot, because the count of a tile is known only once
+  prep finishes it,
+* all its unissued vectors present lie in ready contexts and none of its
+  slots is reserved,
+* all four of its slots hold ready tiles with jobs left.
+
+A cell that is not a candidate is passed over and keeps its deficit. The
+first condition is the normal case. The other two keep a cell going when prep
+can add nothing to its turn, either because its input ends inside its ready
+contexts or because its tiles are too small for four slots to hold a grant.
+The ready vectors are registered, which is safe because they grow only outside
+the cell's own turn.
+
+The deficit follows the rules below.
 
 * At the start of its turn a cell whose deficit is below 32 adds 32 x weight
-  to it. A cell that still holds 32 or more gets no new grant. The deficit is
-  then capped at 32 x weight + 31, which only a weight change can exceed. The
-  weight is read from ``cell_cfg_i`` at that moment.
+  to it, and a cell that still holds 32 or more gets no new grant. A cell
+  whose last turn was cut short by a context in prep gets no grant either. The
+  deficit is then capped at 32 x weight + 31, which only a weight change can
+  exceed. The weight is read from ``cell_cfg_i`` at that moment.
 * The cell is served while it is eligible and its deficit is not zero. Each
   job subtracts its vectors. Because the job size is limited to the deficit,
-  a backlogged cell receives exactly 32 x weight vectors per turn.
+  a backlogged cell receives exactly 32 x weight vectors per grant.
 * The turn ends when the cell is not eligible or its deficit is zero. A turn
   never waits for prep. When the context of the cell's current tile is not
-  ready, the turn ends at its check step and the next candidate is served.
-* A cell blocked by its context, its own rings, its job FIFO or a partial
-  job that waits for a release keeps its deficit. Because it gets no new
-  grant while it holds a whole quantum, its deficit stays a multiple of 32
-  when its jobs were, and its later jobs are not split.
+  ready, the turn ends at its check step, the cell keeps its deficit and the
+  turn counts as cut short.
+* A cell blocked by its own rings, its job FIFO or a partial job that waits
+  for a release also keeps its deficit. Because it gets no new grant while it
+  holds a whole quantum, its deficit stays a multiple of 32 when its jobs
+  were, and its later jobs are not split.
 * A cell that is short only of input has its deficit cleared. This is the
   case when fewer vectors are present than the job size, ``in_stalled_i[c]``
   is low, and the whole job would otherwise be issued (context ready, room in
@@ -356,69 +389,52 @@ issued. Turns pass in cell order, starting after the cell of the last turn.
 * While no engine has a free job slot the turn waits, so engine occupancy
   never costs a cell its turn.
 
-A turn cut short by its context is completed at the cell's next turn, which
-issues the deficit the cell kept and adds no grant. The cell therefore still
-receives 32 x weight vectors per grant, and only the turns of the cells
-served in between move ahead of the rest of its turn. A new grant stacked on
-the kept deficit would let that next turn issue vectors of the following
-grant ahead of cells that wait, and a cap of 32 x weight + 31 on such a sum
-would split whole jobs. A cell that was short of input starts its next turn
-with a full grant.
-
-Ending a turn early has a cost, and it is the reason why turns used to wait
-for prep. With 32-vector tiles and a prep that is nearly busy
-(``sched_dwrr_fairness_tile32``, section 2.8), a turn that ends early moves
-all later turns, and the weight-4 cell, which needs four contexts per turn,
-loses most. One 32-vector job of a weight-1 cell moved across a window edge
-is already outside the limit of section 2.8. The contexts are therefore
-filled grant by grant, in the order in which the turns use them.
+With tiles of 32 vectors or more, a turn that starts on the first condition
+has every tile it needs at least in prep, and a reserved tile is finished
+while the earlier jobs of the turn wait for an engine, so the turn normally
+runs whole. A turn cut short by its
+context is completed at the cell's next turn, which issues the deficit the
+cell kept and adds no grant, so that no turn issues more than one grant.
 
 For every cell the scheduler reports on ``prep_want_o[c]`` how many tiles
-prep should take for it. The count is registered and follows from the
-cell's deficit and from the tiles that its slots hold (reserved, or ready
-with jobs still to issue):
+prep should take for it. With d the cell's deficit, r the vectors of its
+ready tiles not yet issued and s its reserved slots, the owed count is
+ceil((d - r) / 32) - s. The registered count follows from it as listed in
+the following table.
 
-* the jobs of the current grant, ceil(deficit / 32), minus the tiles held,
-  while that is above zero,
-* otherwise the weight minus the tiles held beyond the current grant, which
-  covers the next grant, and zero when that is not above zero.
+==============================  ==========================================
+Owed count                      ``prep_want_o[c]``
+==============================  ==========================================
+above zero                      the owed count, the rest of the current
+                                grant
+zero or below                   the owed count plus the weight, the next
+                                grant, or zero when that is not above zero
+==============================  ==========================================
+
+The next grant of the turn cell (the cell of the current or last turn) is
+asked for only while no other cell has a count above zero, a free slot and
+vectors present beyond its ready vectors plus 32 for every reserved slot.
+Every other cell has its turn before that grant, so prep fills the contexts
+in the order in which the turns use them. A cell without input beyond its
+contexts holds no other cell back, because its next header may not have
+arrived yet.
 
 Prep visits the cells in cell order. A visit starts at the next cell after
 the last one visited that has a header, a free slot and a count above zero,
 and it takes that many tiles. It ends early when its cell has no header or
-free slot while prep is idle, so a visit interrupted by a pause in the
-input never resumes on the tiles of a later grant. Each visit therefore ends
-where a grant of the cell ends. While prep is the bottleneck, every turn of
-a cell without a ready context ends at once, jobs are issued in the order in
-which prep finishes their contexts, and that order gives each cell its
-weight in tiles per round and keeps the deficits in step with the contexts.
-Once prep gets ahead, whole turns take over without a shift. This holds for
-any state of the turn pointer, the deficits and prep's pointer at the start
-of the traffic, which the weight-sized visits used before did not
-guarantee.
+free slot while prep is idle, so a visit interrupted by a pause in the input
+never resumes on the tiles of a later grant. While prep is the bottleneck a
+cell waits until prep has taken the tiles of its turn. No cell later in the
+round has its tiles taken sooner, so the turns keep their order and every
+window holds the weighted shares (section 2.8).
 
-The count is in tiles, and a grant is in vectors. The rule is exact only for
-tiles of 32 vectors. With larger tiles a held tile covers several jobs and
-the count asks for more tiles than needed, which costs nothing because such
-cells are not bound by prep. With tiles smaller than 32 vectors a grant
-needs more tiles than the count gives, so while prep is the bottleneck such a
-cell receives fewer vectors per visit than its share, and no test measures
-the shares in that case. The rule also cannot make up for a prep that is
-slower than the engines for long. It only fixes the order, and when prep
-never gets ahead, the shares are those of its visits.
-
-With the turn ending early and a prep model that served the cell with the
-fewest contexts reserved or ready first (lowest cell on a tie),
-``sched_dwrr_fairness_tile32`` measured a worst window of 3,552 vectors for
-the weight-4 cell. With visits of weight tiles, which left both pointers
-where the previous traffic had left them, ``make test-top-fairness`` missed
-the limit for cells 2 and 3 with 32-vector tiles (section 2.8). A prep
-model that took, at each pick, the first cell with a header and a free slot
-in cell order from the cell that holds the turn gave worst windows of 3,328,
-2,752, 1,248 and 1,216 vectors in ``sched_dwrr_fairness_tile32``, because
-while prep is the bottleneck the turn passes every cell within a few cycles
-and the picks lose their weights. The same rule in the RTL gave 3,861,
-1,888, 1,195 and 1,248 records in the 32-vector part of ``top:fairness``.
+The count assumes 32 vectors for every tile not yet finished. With larger
+tiles a reserved tile covers several jobs, and the cell can wait for it
+while it would already hold the turn. With tiles smaller than 32 vectors four
+slots may hold less than a grant, so such a cell starts its turn on the third
+condition, its turn can be cut short, and no test measures the shares in
+that case. The rules fix only the order of prep's work and cannot make up for
+a prep that is slower than the engines for long.
 
 2.5 Dispatch
 ------------
@@ -511,37 +527,47 @@ Partitions must therefore be sized in proportion to weight. With four cells
 at weights 4:2:1:1 this gives rings of 512, 256, 128 and 128 beats for both
 input and output, which fill both buffers.
 
-The unit tests ``sched_dwrr_fairness``, ``sched_dwrr_fairness_tile32`` and
-``sched_dwrr_fairness_tile32_lead`` apply the same limit to dispatched
-vectors. They count every window of 8,192 consecutive vectors that starts at
-or after the first vector of the job that completes the set of first jobs of
-all four cells, on these rings. The first test uses 256-vector tiles with a
-fast prep model. The second uses 32-vector tiles of one beat per vector, as
-``top:fairness`` does, and a prep model that takes about 112 cycles per
-tile, so prep is almost as busy as the engines. The third runs as the second
-after cell 0 alone has sent and drained one tile, so the turn, the deficits
-and prep's pointer start the measured part away from cell 0. The prep models
-choose cells as mzd_prep does. All three run under
-``make -f dv/unit/sched/unit.mk run-fairness``
-(``unit:sched/run-fairness``), and the table gives the count of each cell in
-its worst window.
+The unit tests of the following table apply the same limit to dispatched
+vectors, on these rings. They count every window of 8,192 consecutive vectors
+that starts at or after the first vector of the job that completes the set of
+first jobs of all four cells. Their prep models choose cells as mzd_prep
+does, and they run under ``make -f dv/unit/sched/unit.mk run-fairness``
+(``unit:sched/run-fairness``).
 
-====  ======  ==============  ==============  ==================  ===========
-Cell  Weight  Tiles of 256    Tiles of 32     Tiles of 32, lead   Limit
-====  ======  ==============  ==============  ==================  ===========
-0     4       4,096           4,096           4,096               4,096 +-81
-1     2       2,048           2,048           2,048               2,048 +-40
-2     1       1,024           1,024           1,024               1,024 +-20
-3     1       1,024           1,024           1,024               1,024 +-20
-====  ======  ==============  ==============  ==================  ===========
+===================================  ==========================================
+Test                                 Traffic
+===================================  ==========================================
+``sched_dwrr_fairness``              256-vector tiles, a fast prep model
+``sched_dwrr_fairness_tile32``       32-vector tiles of one beat per vector,
+                                     as in ``top:fairness``, and a prep model
+                                     of about 112 cycles per tile, so prep is
+                                     almost as busy as the engines
+``sched_dwrr_fairness_tile32_lead``  as the previous test after cell 0 alone
+                                     has sent and drained one tile, so the
+                                     turn, the deficits and prep's pointer
+                                     start the measured part away from cell 0
+``sched_dwrr_fairness_arrival/s``    32-vector tiles, one input beat per cycle
+                                     given at random to the cells in
+                                     proportion to their weights from the
+                                     enable on (seed s of 1 to 4), and prep in
+                                     two overlapping stages of 50 and about
+                                     112 cycles, as mzd_prep at Nr 8
+``sched_dwrr_fairness_tile33/s``     as the previous test with 256-vector
+                                     tiles on cells 0 to 2 and 33-vector tiles
+                                     on cell 3
+===================================  ==========================================
 
-Before the rule of section 2.4 on a cell short of input, the first two tests
-missed the limit. With 256-vector tiles the weight-4 cell was short of input
-in its first turn after 32 vectors and kept a deficit of 96, so its second
-turn issued 96 vectors instead of 128, and cell 3 reached 1,056 in the
-windows that start before that turn. With the weight-sized visits of prep,
-the third test gave 4,000, 2,112, 1,056 and 1,056 vectors, because the visit
-that the lead phase had started on cell 0 resumed on tiles of the next grant.
+Every run gives the same worst window, exactly the share of each cell, as
+listed below.
+
+====  ======  ============  ===========
+Cell  Weight  Worst window  Limit
+====  ======  ============  ===========
+0     4       4,096         4,096 +-81
+1     2       2,048         2,048 +-40
+2     1       1,024         1,024 +-20
+3     1       1,024         1,024 +-20
+====  ======  ============  ===========
 
 ``make test-top-fairness`` counts records at the output port. The table gives
 the worst window of each cell.
@@ -555,10 +581,7 @@ Cell  Weight  Tiles of 256    Tiles of 32     Limit
 3     1       1,024           1,024           1,024 +-20
 ====  ======  ==============  ==============  ===========
 
-Every window from record 512 on holds exactly the share in both parts. With
-the weight-sized visits, cells 2 and 3 reached 1,056 and 1,045 records with
-32-vector tiles in windows that start within the first 748 records after
-all four cells had started.
+Every window from record 512 on holds exactly the share in both parts.
 
 A cell that stalls its output, breaks the packet format or sends tiles that
 are flagged PIVOT must not lower the throughput of the other cells by more
@@ -579,15 +602,12 @@ both rates are measured while all four cells are backlogged, and
 ``top:fairness_rate_window`` checks this. In ``make test-top-fairness`` both
 runs reach 0.2505 vectors per cycle, so the cost is 0.0000 %. In
 ``make test-top-fairness_rate_window`` the earliest last record (cell 0 in the
-idle-cell run) leaves 2,580 cycles after its window ends.
+idle-cell run) leaves 2,810 cycles after its window ends.
 
 The 112-beat output rings of cells 2 and 3 hold 56 records, fewer than two
 32-vector jobs. A cell that finds the records of its previous job still
 reserved keeps its deficit and loses the turn, so the ring sizing of this
-section (one turn's records) does not keep every turn whole. With the earlier
-input of 13, 6, 3 and 3 tiles, cells 2 and 3 lost every second turn in the
-idle-cell run, cell 0 took a larger share and ran out inside the rate window,
-and the idle-cell rate fell to 0.2427 (a cost of -3.19 %).
+section (one turn's records) does not keep every turn whole.
 
 2.9 Start Latency
 -----------------

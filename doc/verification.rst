@@ -284,8 +284,10 @@ induction step of the retire harness had not finished after two minutes.
      - unbounded
    * - Prep fills tile n of a cell into slot n mod 4, never into a slot with a
        dispatched job whose stream has not ended or a tile with jobs left,
-       and dispatch sees the oldest finished tile, with its own tag, in slot
-       n mod 4
+       dispatch sees the oldest finished tile, with its own tag, in slot
+       n mod 4, and the ready count is the number of finished tiles with jobs
+       left, the current tile is ready exactly when that count is not zero,
+       and the ready vectors cover the current tile
      - mzd_sched_slots
      - 2 cells
      - k-induction (smtbmc)
@@ -524,7 +526,7 @@ each unit are listed below.
      - 24
    * - progress
      - cell 0 of three waits 40 counted cycles while both other cells receive
-       jobs, then its job is accepted (step 42, one engine). Cell 0 waits 20
+       jobs, then its job is accepted (step 43, one engine). Cell 0 waits 20
        counted cycles while the turn of another cell ends on a context in
        prep, and both other cells receive jobs before cell 0 (step 26). A
        cell whose turn ended on a context in prep with a deficit kept
@@ -536,15 +538,18 @@ each unit are listed below.
 
 The progress harness (``dv/formal/progress/progress_formal.sv``) drives
 ``mzd_sched_dwrr`` alone with two or three cells and one or two engines.
-Cell states, vector counts, ready tiles, tile meta, job FIFO room and every
-engine handshake are free within the assumptions of section 2. A cell is
-eligible in a cycle when all of the following hold:
+Cell states, vector counts, ready tiles, the slot counts, tile meta, job FIFO
+room and every engine handshake are free within the assumptions of section
+2. A cell is eligible in a cycle when all of the following hold:
 
 * it is ACTIVE, its current tile is ready and its job FIFO has room,
 * at least 32 of its vectors are present and not issued (``vec_count_i``
   minus the vectors dispatched),
 * the free part of its output ring holds a whole job, taken as the smaller
-  of the ring size and 96 beats.
+  of the ring size and 96 beats,
+* it is a candidate for a turn (``candidate`` of ``mzd_sched_dwrr``), that
+  is its contexts hold its turn or prep can add nothing to it (scheduling
+  document, section 2.4).
 
 A cycle is held when an engine holds the issue, that is when the turn's
 selected job finds no engine with ``job_ready_i`` and a free job slot, or
@@ -572,8 +577,9 @@ followed by the idle state, and when the cell is ACTIVE with vectors present
 its deficit is unchanged in the next cycle.
 
 If the engines never hold the issue for more than N - 1 cycles in a row, a
-cell waits at most N x (B + 1) cycles. A cell whose own context is in prep
-is not eligible, so the time that prep takes is outside the property. The
+cell waits at most N x (B + 1) cycles. A cell whose own context is in prep,
+or whose turn its contexts do not yet hold while prep can still add to it, is
+not eligible, so the time that prep takes is outside the property. The
 table lists B for equal weights.
 
 =========  ================  ================
@@ -629,9 +635,12 @@ back to its load. The results are listed below.
 Weights are fixed for a run, so a weight change during a wait is not covered.
 More than two engines, cells with fewer than 32 vectors present (short jobs
 of a stalled cell) and the rest of ``mzd_sched`` (prep, slots, retirement,
-context streams) are outside the proof. So is the count of tiles that
-``mzd_sched_dwrr`` asks of prep (``prep_want_o``), which the turns do not read.
-The harness leaves that output and its input ``tiles_held_i`` unconnected.
+context streams) are outside the proof. The slot counts (``slot_free_i``,
+``tiles_held_i``, ``tiles_ready_i`` and ``vectors_ready_i``) are free inputs
+with no assumption, and the properties of ``sched_slots/prove`` state what
+the slots part guarantees about them. The count of tiles that
+``mzd_sched_dwrr`` asks of prep (``prep_want_o``), which the turns do not
+read, is outside the proof, and the harness leaves it unconnected.
 
 3.4 Ingress Lemmas
 ------------------
@@ -924,9 +933,9 @@ that a change of the RTL inside a unit can break.
      - ingress checker
    * - ``turn_state_q`` (and the order of ``turn_state_e``), ``turn_cell_q``,
        ``deficit_q``, ``vec_count_q``, ``dispatched_q``, ``next_index_q``,
-       ``out_used_q``, ``candidate_valid``, ``candidate_pick``, ``eligible``,
-       ``job_pend_q``, ``rd_pend_q``, ``issue_engine_q``, ``size_q``,
-       ``load_ready_q``, ``load_deficit_q``, ``load_present_q``,
+       ``out_used_q``, ``candidate``, ``candidate_valid``, ``candidate_pick``,
+       ``eligible``, ``job_pend_q``, ``rd_pend_q``, ``issue_engine_q``,
+       ``size_q``, ``load_ready_q``, ``load_deficit_q``, ``load_present_q``,
        ``load_index_q``, ``load_meta_q``, ``load_cfg_q``, ``commit`` and
        ``u_turn_rr.mask_q`` of ``u_dut``
      - progress harness
@@ -934,7 +943,7 @@ that a change of the RTL inside a unit can break.
        ``ref_space``, ``queue_space``, ``dispatch_valid``, ``dispatch_cell``
        and ``dispatch_rec`` of ``mzd_sched``, and ``turn_state_q`` (and the
        order of ``turn_state_e``), ``turn_cell_q``, ``deficit_q``,
-       ``load_ready_q`` and ``load_present_q`` of ``u_dwrr``
+       ``candidate``, ``load_ready_q`` and ``load_present_q`` of ``u_dwrr``
      - progress checker
    * - ``head_q``, ``tail_q``, ``count_q``, ``unreleased_q``, ``read_done_q``,
        ``rec_done_q``, ``released_q``, ``release_beats_q`` and ``rec_beats_q``

@@ -166,6 +166,7 @@ module mzd_sched_dwrr
     for (int unsigned c = 0; c < NumCells; c++) begin
       logic [ DeficitW:0] grant;
       logic [ DeficitW:0] top;
+      logic [ DeficitW:0] sum;
       logic [ReadyVecW:0] held_vectors;
 
       // deficit at the turn start
@@ -174,8 +175,8 @@ module mzd_sched_dwrr
       if ((cut_q[c] && deficit_q[c] != '0) || deficit_q[c] >= DeficitW'(QuantumVectors)) begin
         grant = '0;
       end
-      grant = grant + (DeficitW + 1)'(deficit_q[c]);
-      start_deficit[c] = DeficitW'((grant > top) ? top : grant);
+      sum = grant + (DeficitW + 1)'(deficit_q[c]);
+      start_deficit[c] = DeficitW'((sum > top) ? top : sum);
 
       // contexts against the turn
       present[c] = vec_count_q[c] - dispatched_q[c];
@@ -581,7 +582,7 @@ module mzd_sched_dwrr
   localparam int unsigned OwedW = ReadyVecW + 2;
 
   logic [NumCells-1:0][PrepWantW-1:0] want;
-  logic [NumCells-1:0]                want_now;
+  logic [NumCells-1:0]                want_current;
   logic [NumCells-1:0]                servable;
 
   always_comb begin
@@ -595,7 +596,7 @@ module mzd_sched_dwrr
       missing_tiles = missing >>> QuantumW;
       owed = missing_tiles - $signed(OwedW'(reserved[c]));
       next_grant = owed + $signed(OwedW'(cell_cfg_i[c].weight));
-      want_now[c] = owed > 0;
+      want_current[c] = owed > 0;
       if (owed > 0) begin
         want[c] = PrepWantW'(owed);
       end else if (next_grant > 0) begin
@@ -633,7 +634,7 @@ module mzd_sched_dwrr
       want_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCells; c++) begin
-        want_q[c] <= (CellIdxW'(c) == turn_cell_q && !want_now[c] && others_wait) ? '0 : want[c];
+        want_q[c] <= (CellIdxW'(c) == turn_cell_q && !want_current[c] && others_wait) ? '0 : want[c];
       end
     end
   end
