@@ -985,14 +985,20 @@
     int cells[$];
     int count[4];
     int worst[4];
+    int worst_head[4];
+    int outside[4];
+    int last_outside[4];
     int settled[4];
     int target[4];
     int limit[4];
     int seen;
     int windows;
+    int first;
     seen = 0;
+    first = -1;
     for (int i = from; i < rec_log_cycle.size() && rec_log_cycle[i] <= end_cycle; i++) begin
       if (seen != 'hF && rec_log_cell[i] < 4) seen |= 1 << rec_log_cell[i];
+      if (seen == 'hF && first < 0) first = i;
       if (seen == 'hF) cells.push_back(rec_log_cell[i]);
     end
     if (cells.size() < FairWindow) begin
@@ -1008,7 +1014,16 @@
       limit[c] = target[c] * 2 / 100;
     end
     for (int i = 0; i < FairWindow; i++) if (cells[i] < 4) count[cells[i]]++;
-    for (int c = 0; c < 4; c++) worst[c] = count[c];
+    for (int c = 0; c < 4; c++) begin
+      worst[c] = count[c];
+      worst_head[c] = 0;
+      outside[c] = 0;
+      last_outside[c] = -1;
+      if (count[c] > target[c] + limit[c] || count[c] < target[c] - limit[c]) begin
+        outside[c] = 1;
+        last_outside[c] = 0;
+      end
+    end
     for (int c = 0; c < 4; c++) settled[c] = target[c];
     for (int head = 0; head + 1 < windows; head++) begin
       if (cells[head] < 4) count[cells[head]]--;
@@ -1016,7 +1031,14 @@
       for (int c = 0; c < 4; c++) begin
         int now;
         now = (count[c] > target[c]) ? count[c] - target[c] : target[c] - count[c];
-        if (now > ((worst[c] > target[c]) ? worst[c] - target[c] : target[c] - worst[c])) worst[c] = count[c];
+        if (now > ((worst[c] > target[c]) ? worst[c] - target[c] : target[c] - worst[c])) begin
+          worst[c] = count[c];
+          worst_head[c] = head + 1;
+        end
+        if (now > limit[c]) begin
+          outside[c]++;
+          last_outside[c] = head + 1;
+        end
         if (head + 1 >= FairSkip &&
             now > ((settled[c] > target[c]) ? settled[c] - target[c] : target[c] - settled[c])) begin
           settled[c] = count[c];
@@ -1035,6 +1057,10 @@
                label, c, worst[c], FairWeight[c], target[c], limit[c], windows, FairWindow);
       figure($sformatf("fairness_%s_cell%0d_worst_deviation", label, c), deviation, "% of own share",
              "target within +/- 2");
+      $display("%s: cell %0d worst window from record %0d (cycles %0d to %0d), %0d windows outside%s",
+               label, c, worst_head[c], rec_log_cycle[first+worst_head[c]],
+               rec_log_cycle[first+worst_head[c]+FairWindow-1], outside[c],
+               (outside[c] != 0) ? $sformatf(", the last from record %0d", last_outside[c]) : "");
       if (worst[c] > target[c] + limit[c] || worst[c] < target[c] - limit[c]) begin
         fail($sformatf("%s: cell %0d receives %0d records in a window, target %0d +/- %0d", label, c,
                        worst[c], target[c], limit[c]));
