@@ -15,7 +15,7 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
               multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
               reset_midtraffic throughput_64qam fairness fairness_rate_window start_latency \
               weight_change isolation_format isolation_pivot order_256qam flush_credit_hold cover_points \
-              prep_bound_cell
+              prep_bound_cell fairness_paced_tile32 fairness_paced_tile33
 EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness corner:1_4_4_1 corner:8_16_32_4 \
                corner:8_16_32_4/throughput_k32
 # detector and LDPC decoder together, in dv/system

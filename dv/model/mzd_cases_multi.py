@@ -27,6 +27,8 @@ SEEDS = {
     "order_256qam": 4012,
     "flush_credit_hold": 4013,
     "prep_bound_cell": 4014,
+    "fairness_paced_tile32": 4015,
+    "fairness_paced_tile33": 4015,
 }
 
 FLAG_PRIORS = 1
@@ -383,6 +385,15 @@ def fairness(rng):
     return wide + narrow, ["one tile file per setting, replayed on every cell"]
 
 
+def fairness_paced(rng):
+    q64 = Config(2, 16, 0, 12)
+    wide, tag = runners(rng, [0], [q64], [256], nr=8, pool_size=32)
+    narrow, tag = runners(rng, [1], [q64], [32] * 8, nr=8, phase_id=1, tag=tag, pool_size=32)
+    odd, _ = runners(rng, [3], [q64], [33] * 8, nr=8, phase_id=2, tag=tag, pool_size=33)
+    return wide + narrow + odd, ["one tile file per setting, replayed on every cell: tiles of "
+                                 "256 (phase 0), 32 (phase 1) and 33 vectors (phase 2)"]
+
+
 def isolation_format(rng):
     cfg = Config(1, 16, 0, 12)
     phases, tag = runners(rng, [0, 1, 2, 3], [cfg] * 4, [256])
@@ -503,6 +514,8 @@ CASES = {
     "throughput_k32": throughput_64qam,
     "fairness": fairness,
     "fairness_rate_window": fairness,
+    "fairness_paced_tile32": fairness_paced,
+    "fairness_paced_tile33": fairness_paced,
     "weight_change": fairness,
     "start_latency": start_latency,
     "isolation_format": isolation_format,

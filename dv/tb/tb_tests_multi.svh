@@ -55,14 +55,11 @@
     return $sformatf("%s/c%0d_p%0d", case_dir, p.cell_id, p.phase);
   endfunction
 
-  // Queues the input of a phase file on any cell, so one file can feed several.
-  task automatic push_input(input int cell_id, input phase_t p, input int repeats);
+  task automatic read_input(input phase_t p, output logic [InBeatW-1:0] beats[$], output bit lasts[$]);
     int fd;
     int dest;
     int last;
     logic [InBeatW-1:0] data;
-    logic [InBeatW-1:0] beats[$];
-    bit lasts[$];
     fd = $fopen({phase_stem(p), "_in.hex"}, "r");
     if (fd == 0) begin
       fail({"missing ", phase_stem(p), "_in.hex"});
@@ -74,6 +71,13 @@
     end
     $fclose(fd);
     if (beats.size() != p.in_beats) fail($sformatf("%s: %0d input beats", phase_stem(p), beats.size()));
+  endtask
+
+  // Queues the input of a phase file on any cell, so one file can feed several.
+  task automatic push_input(input int cell_id, input phase_t p, input int repeats);
+    logic [InBeatW-1:0] beats[$];
+    bit lasts[$];
+    read_input(p, beats, lasts);
     repeat (repeats) foreach (beats[i]) u_src.push_beat(cell_id, DestW'(cell_id), lasts[i], beats[i]);
   endtask
 
@@ -979,6 +983,11 @@
   // even when cells 2 and 3 lose every second turn to their output rings.
   localparam int StallCostTiles[4] = '{16, 8, 4, 4};
 
+  // worst windows of the last count, for the turn listing
+  int fair_first;
+  int fair_worst_head[4];
+  int fair_outside[4];
+
   // Counts of every cell in every window of FairWindow records at the output
   // port, from the record that completes the set of first records of cells 0-3.
   task automatic fairness_windows(input int from, input longint unsigned end_cycle, input string label);
@@ -996,6 +1005,8 @@
     int first;
     seen = 0;
     first = -1;
+    fair_first = from;
+    for (int c = 0; c < 4; c++) fair_outside[c] = 0;
     for (int i = from; i < rec_log_cycle.size() && rec_log_cycle[i] <= end_cycle; i++) begin
       if (seen != 'hF && rec_log_cell[i] < 4) seen |= 1 << rec_log_cell[i];
       if (seen == 'hF && first < 0) first = i;
@@ -1007,6 +1018,7 @@
       return;
     end
     windows = cells.size() - FairWindow + 1;
+    fair_first = first;
 
     for (int c = 0; c < 4; c++) begin
       count[c] = 0;
@@ -1061,6 +1073,8 @@
                label, c, worst_head[c], rec_log_cycle[first+worst_head[c]],
                rec_log_cycle[first+worst_head[c]+FairWindow-1], outside[c],
                (outside[c] != 0) ? $sformatf(", the last from record %0d", last_outside[c]) : "");
+      fair_worst_head[c] = worst_head[c];
+      fair_outside[c] = outside[c];
       if (worst[c] > target[c] + limit[c] || worst[c] < target[c] - limit[c]) begin
         fail($sformatf("%s: cell %0d receives %0d records in a window, target %0d +/- %0d", label, c,
                        worst[c], target[c], limit[c]));
@@ -1177,6 +1191,218 @@
       clear_expected(4);
     end
     for (int c = 0; c < 5; c++) expect_status(c, 32'h0, "STATUS");
+  endtask
+
+  // ===========================================================================
+  // fairness_paced_tile32, fairness_paced_tile33
+  // ===========================================================================
+
+  // sender slots in proportion to weight
+  localparam int PacedSlot[8] = '{0, 1, 0, 2, 0, 1, 0, 3};
+
+  // input per cell in tiles of 256, rounded up to whole phase files
+  localparam int PacedTiles[4] = '{24, 12, 6, 6};
+
+  localparam int PacedSeedsTile32[4] = '{1, 2, 3, 4};
+  localparam int PacedSeedsTile33[3] = '{1, 2, 3};
+
+  // bursts of one cell's records end at a gap of three vector times
+  localparam longint unsigned BurstGap = 24;
+  localparam int unsigned BurstsShown = 48;
+  localparam int BurstTail = 256;
+
+  typedef struct {
+    int cell_id;
+    int index;
+    int first;
+    int size;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+  } burst_t;
+
+  logic [InBeatW-1:0] paced_beats[4][$];
+  bit              paced_lasts[4][$];
+  longint unsigned paced_end  [4];
+
+  task automatic paced_queue(input int cell_id, input phase_t p, input int repeats);
+    logic [InBeatW-1:0] beats[$];
+    bit lasts[$];
+    read_input(p, beats, lasts);
+    expect_phase(cell_id, p, repeats);
+    paced_beats[cell_id].delete();
+    paced_lasts[cell_id].delete();
+    repeat (repeats) begin
+      foreach (beats[i]) begin
+        paced_beats[cell_id].push_back(beats[i]);
+        paced_lasts[cell_id].push_back(lasts[i]);
+      end
+    end
+  endtask
+
+  // A slot offers a beat only while its cell has none waiting in the source, so
+  // a cell that waits for its init message or for credit passes its slots. The
+  // sender runs on the falling edge to avoid racing the source on the rising one.
+  task automatic paced_send(input int gap_pct, input int slot);
+    int open;
+    int cell_id;
+    open = 'hF;
+    while (open != 0) begin
+      @(negedge clk);
+      for (int c = 0; c < 4; c++) begin
+        if (open[c] && paced_beats[c].size() == 0 && u_src.backlog(c) == 0) begin
+          paced_end[c] = cycle;
+          open[c] = 1'b0;
+        end
+      end
+      if ($urandom_range(99) < gap_pct) continue;
+      cell_id = PacedSlot[slot];
+      slot = (slot + 1) % 8;
+      if (paced_beats[cell_id].size() != 0 && u_src.backlog(cell_id) == 0) begin
+        u_src.push_beat(cell_id, DestW'(cell_id), paced_lasts[cell_id].pop_front(),
+                        paced_beats[cell_id].pop_front());
+      end
+    end
+  endtask
+
+  // Runs of one cell's records at the output that start between log entries
+  // first and last, in the order of their first record. Each run is one job or
+  // several jobs of the cell back to back, so the list shows the turns.
+  task automatic paced_bursts(input int from, input int first, input int last, input string label);
+    burst_t open[4];
+    burst_t done[$];
+    int number[4];
+    for (int c = 0; c < 4; c++) begin
+      open[c].size = 0;
+      number[c] = 0;
+    end
+    for (int i = from; i < rec_log_cycle.size() && i <= last + BurstTail; i++) begin
+      int c;
+      c = rec_log_cell[i];
+      if (c >= 4) continue;
+      if (open[c].size != 0 && rec_log_cycle[i] - open[c].last_cycle > BurstGap) begin
+        if (open[c].index >= first && open[c].index <= last) done.push_back(open[c]);
+        open[c].size = 0;
+      end
+      if (open[c].size == 0) begin
+        open[c].cell_id = c;
+        open[c].index = i;
+        open[c].first = number[c];
+        open[c].first_cycle = rec_log_cycle[i];
+      end
+      open[c].size++;
+      open[c].last_cycle = rec_log_cycle[i];
+      number[c]++;
+    end
+    for (int c = 0; c < 4; c++) begin
+      if (open[c].size != 0 && open[c].index >= first && open[c].index <= last) done.push_back(open[c]);
+    end
+
+    // insertion sort by first cycle
+    for (int i = 1; i < done.size(); i++) begin
+      for (int j = i; j > 0 && done[j].first_cycle < done[j-1].first_cycle; j--) begin
+        burst_t swap;
+        swap = done[j];
+        done[j] = done[j-1];
+        done[j-1] = swap;
+      end
+    end
+    for (int i = 0; i < done.size() && i < BurstsShown; i++) begin
+      $display("%s: burst cell %0d records %0d to %0d (%0d), cycles %0d to %0d", label, done[i].cell_id,
+               done[i].first, done[i].first + done[i].size - 1, done[i].size, done[i].first_cycle,
+               done[i].last_cycle);
+    end
+  endtask
+
+  // Each seed starts from a block reset. Every cell is programmed before the
+  // first enable, and the sender runs from the first enable on.
+  task automatic paced_run(input phase_t p[4], input int seed, input string label);
+    int repeats[4];
+    int gap_pct;
+    int slot;
+    int stagger[4];
+    int from;
+    int errors_before;
+    longint unsigned start_cycle;
+    longint unsigned end_cycle;
+    process::self().srandom(seed);
+    gap_pct = $urandom_range(40);
+    slot = $urandom_range(7);
+    for (int c = 0; c < 4; c++) stagger[c] = (c == 0) ? 0 : $urandom_range(40);
+    $display("%s: sender gaps %0d%%, first slot %0d, idle cycles before enables 1-3 %0d %0d %0d", label,
+             gap_pct, slot, stagger[1], stagger[2], stagger[3]);
+
+    // Reset is asserted on a falling edge, so the reset-window check never
+    // samples it together with the outputs of the same rising edge.
+    for (int c = 0; c < 4; c++) begin
+      u_src.hold_for_init(c);
+      u_sink.clear_counts(c);
+      u_sink.auto_return[c] = 1'b0;
+    end
+    @(negedge clk);
+    apply_reset(8);
+
+    // rings, weights and input
+    for (int c = 0; c < 4; c++) begin
+      repeats[c] = (PacedTiles[c] * 256 + p[c].records - 1) / p[c].records;
+      program_cell(c, p[c], FairWeight[c], FairBase[c], FairRing[c], FairBase[c], FairRing[c]);
+      load_dcredit(c, 4096);
+      u_sink.auto_return[c] = 1'b1;
+      paced_queue(c, p[c], repeats[c]);
+    end
+
+    from = rec_log_cycle.size();
+    errors_before = fail_count;
+    start_cycle = cycle;
+    fork
+      paced_send(gap_pct, slot);
+      begin
+        for (int c = 0; c < 4; c++) begin
+          u_axil.idle(stagger[c]);
+          reg_write(cell_reg(c, CellCtrl), 32'h1);
+        end
+        for (int c = 0; c < 4; c++) reg_expect(cell_reg(c, CellState), 32'(CellActive), "STATE after enable");
+        score_all(32'hF);
+      end
+    join
+
+    end_cycle = paced_end[0];
+    for (int c = 1; c < 4; c++) if (paced_end[c] < end_cycle) end_cycle = paced_end[c];
+    $display("%s: first enable at cycle %0d, input of cells 0-3 sent by cycles %0d %0d %0d %0d after it",
+             label, start_cycle, paced_end[0] - start_cycle, paced_end[1] - start_cycle,
+             paced_end[2] - start_cycle, paced_end[3] - start_cycle);
+    fairness_windows(from, end_cycle, label);
+
+    // turns at start-up and before the end of each failing window
+    if (fail_count != errors_before) begin
+      paced_bursts(from, from, fair_first + 512, {label, " start"});
+      for (int c = 0; c < 4; c++) begin
+        int window_end;
+        if (fair_outside[c] == 0) continue;
+        window_end = fair_first + fair_worst_head[c] + FairWindow;
+        paced_bursts(from, window_end - 384, window_end + 128, $sformatf("%s cell %0d window end", label, c));
+      end
+    end
+    for (int c = 0; c < 4; c++) begin
+      reg_expect(cell_reg(c, CellServed), 32'(repeats[c] * p[c].records), "SERVED");
+      expect_status(c, 32'h0, "STATUS");
+    end
+  endtask
+
+  task automatic test_fairness_paced(input bit odd_tiles);
+    phase_t p[4];
+    read_phases();
+    quiet_streams();
+    for (int c = 0; c < 4; c++) p[c] = odd_tiles ? find_phase(0, 0) : find_phase(1, 1);
+    if (odd_tiles) begin
+      p[3] = find_phase(3, 2);
+      foreach (PacedSeedsTile33[i]) begin
+        paced_run(p, PacedSeedsTile33[i], $sformatf("paced_tile33_seed%0d", PacedSeedsTile33[i]));
+      end
+    end else begin
+      foreach (PacedSeedsTile32[i]) begin
+        paced_run(p, PacedSeedsTile32[i], $sformatf("paced_tile32_seed%0d", PacedSeedsTile32[i]));
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -1458,6 +1684,7 @@
   function automatic longint unsigned multi_timeout(input string name);
     case (name)
       "fairness", "fairness_rate_window": return 1_500_000;
+      "fairness_paced_tile32", "fairness_paced_tile33": return 1_000_000;
       "throughput_64qam", "throughput_k32", "start_latency", "isolation_stall": return 600_000;
       "prep_bound_cell": return 1_000_000;
       default: return 400_000;
@@ -1468,7 +1695,8 @@
     case (name)
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
       "reset_midtraffic", "throughput_64qam", "throughput_k32", "fairness", "fairness_rate_window",
-      "start_latency", "weight_change", "prep_bound_cell":
+      "fairness_paced_tile32", "fairness_paced_tile33", "start_latency", "weight_change",
+      "prep_bound_cell":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -1486,6 +1714,8 @@
       "throughput_k32": test_throughput_k32();
       "fairness": test_fairness(1'b0);
       "fairness_rate_window": test_fairness(1'b1);
+      "fairness_paced_tile32": test_fairness_paced(1'b0);
+      "fairness_paced_tile33": test_fairness_paced(1'b1);
       "weight_change": test_weight_change();
       "start_latency": test_start_latency();
       "prep_bound_cell": test_prep_bound_cell();
