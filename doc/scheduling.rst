@@ -585,6 +585,42 @@ Cell  Weight  Tiles of 256    Tiles of 32     Limit
 
 Every window from record 512 on holds exactly the share in both parts.
 
+``make test-top-fairness_paced_tile32`` and
+``make test-top-fairness_paced_tile33`` enable the four cells while the
+sender is already running and interleave their input beats 4:2:1:1 from the
+enables on, on four and three seeds. The first uses 32-vector tiles on every
+cell. The second uses 256-vector tiles on cells 0 to 2 and 33-vector tiles on
+cell 3, so cell 3's turns are issued as jobs of 1 and 31, 2 and 30 and so on.
+The table gives the worst windows.
+
+====  ======  ===============  ====================  ===========
+Cell  Weight  Tiles of 32      Tiles of 256 and 33   Limit
+====  ======  ===============  ====================  ===========
+0     4       4,128            4,065                 4,096 +-81
+1     2       2,016            2,058 to 2,064        2,048 +-40
+2     1       1,024            1,040 to 1,044        1,024 +-20
+3     1       1,024            1,055                 1,024 +-20
+====  ======  ===============  ====================  ===========
+
+The second test misses the limit for cell 3 in 22 windows, which start
+within the first 330 records. Counted in issue order, its jobs give windows
+of exactly the share. The records leave in another order because a job goes
+to the lowest-numbered engine with room. A 1-vector job of cell 3 can take
+one engine while the 31-vector job of the same turn waits behind a 32-vector
+job on the other, so a job of cell 0 issued later leaves ahead of it. The
+share limit therefore holds at the output only while the engines finish the
+jobs of a round in about the order of issue, which whole 32-vector jobs do.
+
+The limit holds in builds of one or two engines with rings sized as above.
+With four engines (the 8/16/32/4 corner) the shares are set elsewhere. At
+K = 16 and 64-QAM four engines make 2-beat records at one beat per cycle,
+which is the whole output port, and the drain's record-by-record round robin
+then gives two backlogged cells at weights 3:1 half each. At K = 32 a cell of
+weight 3 or 4 fills its eight-entry job FIFO and its output ring and loses
+turns. Weights 4:2:1:1 then gave windows from 800 to 4,352 records, and
+weights 3:1 a share of 0.61 to 0.63 for the weight-3 cell. No test of
+``make test`` measures shares in that build.
+
 A cell that stalls its output, breaks the packet format or sends tiles that
 are flagged PIVOT must not lower the throughput of the other cells by more
 than 2 %. The cost is 1 - R_fault / R_base, where R_fault is the record rate
