@@ -664,7 +664,7 @@ the reset weights.
 A turn whose context is not ready ends after its start, load, size and
 check steps (section 2.4), so it adds a few cycles and no prep time to the
 wait. ``make test-unit-sched`` (``sched_start_latency``) measured a worst
-start of 489 cycles over 40 starts with seven backlogged cells, against
+start of 496 cycles over 40 starts with seven backlogged cells, against
 1,010 cycles while turns waited for prep. At the top level,
 ``make test-top-start_latency`` measured a worst start of 955 cycles at the
 reset register values, 64-QAM and seven backlogged cells.
@@ -687,9 +687,10 @@ so the engines are not held on that cell's account while another cell has a
 job that can be issued. ``sched_ctx_isolation`` of ``make test-unit-sched``
 (eight cells at weights 1 to 4, one tile size per cell from 1 to 41 vectors,
 engines at 2 cycles per vector, a prep model of about 31 cycles per tile)
-counts the cycles in which an engine of the model holds no job. The count was
-455 of 2 x 30,000 engine cycles with the visits of section 2.4, against 1,428
-with visits of weight tiles and 8,346 while turns waited for prep. Prep is the
+counts the cycles in which an engine of the model holds no job. The count is
+706 of 2 x 30,000 engine cycles with the rules of section 2.4. It was 455
+before a turn had to be covered by its contexts, 1,428 with prep visits of
+weight tiles and 8,346 while turns waited for prep. Prep is the
 bottleneck of that test. A copy of the testbench whose prep model took one
 tile of each cell in turn counted 190, but that order missed the limit of
 section 2.8 in ``sched_dwrr_fairness_tile32`` (worst window 2,400 vectors for
@@ -815,9 +816,11 @@ mzd_prep, driven by ``prep_want_o``), the engines and the drain, and checks
 every job, read request, context word, release and commit against its own
 model of each cell. The assertions ``a_turn_never_waits`` and
 ``a_prep_keeps_deficit`` of mzd_sched_dwrr check the turn end of section 2.4
-in every test. The table lists the results of ``make test-unit-sched`` and,
-for the three fairness tests, which run on their own, of
-``make -f dv/unit/sched/unit.mk run-fairness``.
+in every test, and ``a_cut_turn_no_grant`` and ``a_covered_turn_whole`` check
+that a cut turn gets no new grant and that a turn started on ready contexts
+alone is never cut by a context in prep. The table lists the results of
+``make test-unit-sched`` and, for the fairness tests, which run on their own,
+of ``make -f dv/unit/sched/unit.mk run-fairness``.
 
 =============================== ===================================================================
 Test                            Result
@@ -837,13 +840,15 @@ sched_fault_quarantine          no job of the faulted cell after the fault, the 
 sched_flush_reenable_turn       flush in the turn start, cleared in the load cycle, enabled again
                                 with ``cell_clear_o``: no job issued in the next 200 cycles, and
                                 the next tile is dispatched
-sched_start_latency             worst 489 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation             16,399 context words of 658 jobs matched the cell and tile of
-                                their job, 455 engine cycles without a job in 2 x 30,000
+sched_start_latency             worst 496 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation             16,284 context words of 654 jobs matched the cell and tile of
+                                their job, 706 engine cycles without a job in 2 x 30,000
 sched_dwrr_fairness             worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 256-vector
                                 tiles (section 2.8), 3.99 cycles per vector
 sched_dwrr_fairness_tile32      worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 32-vector
                                 tiles and a slow prep model, 4.00 cycles per vector
 sched_dwrr_fairness_tile32_lead the same after a lead phase of cell 0 alone, 4.00 cycles per vector
+sched_dwrr_fairness_arrival/s   worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4
+sched_dwrr_fairness_tile33/s    worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4
 =============================== ===================================================================
 
