@@ -286,7 +286,10 @@ changes. The parts read different commits of `rtl/` (the column rtl of
 package constant that only they use changed, apart from elaboration checks in
 mzd_chol that add no logic and came in before the mzd_chol part ran. After the
 mzd_top part ran, the ID register of mzd_csr took the version fields, a
-change of one read constant, and no part was synthesized again.
+change of one read constant, and no part was synthesized again. The later
+corrections of the LLR calculation, the output drain, the scheduler and the
+register block are not in the parts either. Those units synthesized alone on
+the current RTL are in the next table.
 
 In the rest of mzd_tree the token runs as a wire from one black-box stage to
 the next and from the last stage to the `vec_o` port. Such a path is charged
@@ -303,18 +306,20 @@ the run that printed it.
 | Unit | Cells | Area (um2) | Worst slack (ps) | Run |
 |---|---|---|---|---|
 | mzd_ingress | 50,305 | 17,745 | 1,193 | `make synth SYNTH_TOP=mzd_ingress` |
-| mzd_sched | 38,262 | 16,156 | 1,337 | `make synth SYNTH_TOP=mzd_sched` |
-| mzd_csr | 10,633 | 1,358 | 749 | `make synth SYNTH_TOP=mzd_csr` |
-| mzd_llr | 69,896 | 14,404 | 405 | `make synth SYNTH_TOP=mzd_llr` |
+| mzd_sched | 44,868 | 16,900 | 1,233 | `make synth SYNTH_TOP=mzd_sched` |
+| mzd_csr | 10,620 | 1,366 | 548 | `make synth SYNTH_TOP=mzd_csr` |
+| mzd_llr | 69,462 | 14,402 | 275 | `make synth SYNTH_TOP=mzd_llr` |
 | mzd_prep | 201,851 | 23,961 | 895 | `make synth SYNTH_TOP=mzd_prep`, earlier RTL |
 | mzd_chol, before its vector record was trimmed | 471,158 | 62,287 | 938 | `make synth SYNTH_TOP=mzd_chol` |
 | mzd_tree, before its level stages were reduced | 1,393,439 | 173,360 | 1,084 | `make synth SYNTH_TOP=mzd_tree` |
 | mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 | `make synth SYNTH_TOP=mzd_tree_stage` |
 | mzd_build, `1_4_4_1` corner | 1,718,923 | 235,736 | 632 | `make synth SYNTH_BUILD=1_4_4_1` |
 
-Every row of this table was synthesized from older RTL than the parts above,
-and each of its units has changed since, if only by added resets or the
-version fields of the ID register. The row marked earlier RTL comes from
+The rows of mzd_sched, mzd_csr and mzd_llr read the current RTL. Every other
+row was synthesized from older RTL than the parts above, and each of its
+units has changed since, if only by added resets or the version fields of the
+ID register. The worst path of mzd_csr runs from `cell_state_i` to
+`ctl_enable_o`, port to port, so it carries both port budgets. The row marked earlier RTL comes from
 before the cell index width moved to the package. The mzd_build row predates
 the last changes of mzd_prep, mzd_sched and mzd_top. A part of
 `make synth` is flat, while `SYNTH_TOP=<unit>` keeps the unit's hierarchy, so
@@ -434,8 +439,11 @@ first test took 190 s on two cores.
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 for one unit at a time, from
 `syn/config.mk` and `syn/mzd.sdc`, in `build/pnr_<unit>`. The clock is
-3,125 ps, and every port apart from the clock carries a maximum delay of
-937.5 ps and a minimum delay of 20 ps, in and out. A unit is laid out alone,
+3,125 ps. Every port apart from the clock carries a maximum delay of 937.5 ps,
+in and out, a minimum input delay of 20 ps and a minimum output delay of
+-20 ps. The inputs assume that a neighbour's data changes no earlier than
+20 ps after the edge, and the negative output delay holds every output of the
+unit to the same rule. A unit is laid out alone,
 while the neighbours that drive and take its ports sit on the same clock
 tree, so the port delays are taken from the clock at one register of the unit
 (`-reference_pin`). After clock tree synthesis the ports therefore see the
@@ -444,44 +452,45 @@ reference adds nothing. The reset port is timed like a data input here, while
 the netlist timing of `make synth` leaves it untimed because it is not yet
 buffered. The macro placer keeps a halo of 6 um around each RAM macro, with a
 placement blockage of 2 um, so hold buffers at the port and macro pins find
-room beside the macros. The flow runs with 3 threads.
+room beside the macros. The flow runs with 3 threads unless `NUM_CORES` says
+otherwise.
 
 The resizer repairs hold after clock tree synthesis and again after global
 routing, each time against the worse of the two corners. Nothing repairs
 hold after detailed routing, so `syn/config.mk` sets a hold margin of 10 ps
-(`HOLD_SLACK_MARGIN`) to leave room for the routed parasitics. In the
-`mzd_order_rank` run without the margin, the repair after clock tree
-synthesis ended at 12.4 ps, the slack of the BC corner (WC 14.0 ps).
+(`HOLD_SLACK_MARGIN`) to leave room for the routed parasitics. Without it a
+port-to-macro path of mzd_sched missed hold at the BC corner by 3.4 ps.
 
 A run closes when every net is routed, the router reports no DRC violation
 and neither corner (WC, BC) has negative setup or hold slack.
-`syn/pnr_report.py` reads the flow's reports and prints the figures, and a
+`syn/pnr_check.tcl` times the routed design with its extracted parasitics,
+and `syn/pnr_report.py` reads the flow's reports and prints the figures. A
 missing report or field fails it. `make pnr` fails when any run does not
-close.
+close. The hold slack of each corner covers every endpoint, and the output
+hold columns give the worst hold slack at an output port alone.
 
-The table lists every layout run, each printed by `syn/pnr_report.py` at the
-end of the command in its first column. Run time is the `make pnr` figure of
-`run_time.txt`, and peak memory is the largest resident set of one process of
-the run, as `/usr/bin/time -v` printed it. Other jobs shared the machine
-during every run, apart from the detailed routing of mzd_ingress and of the
-mzd_sched run with the margin.
+The table lists the layout runs of the current RTL and SDC, each printed by
+`syn/pnr_report.py` at the end of the command in its first column. Run time
+is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
+resident set of one process of the run, as `/usr/bin/time -v` printed it.
+Simulations, syntheses or other layout runs shared the machine during every
+run. NUM_CORES was 2 for the four blocks and mzd_csr, and 3 for the others.
 
-| Command | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Closed | Run time | Peak memory |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `make pnr PNR_TOP=mzd_csr` | 12,268 | 1,477.9 | 491.1 | 20.4 | 906.5 | 19.5 | 0 | 0 | yes | 1,924 s | not recorded |
-| `make pnr PNR_TOP=mzd_sched` | 40,595 | 16,639.0 | 1,131.3 | 0.1 | 1,680.1 | -3.4 | 0 | 0 | no | 5,077 s | 20.0 GB |
-| `make pnr PNR_TOP=mzd_sched`, with the hold margin | 43,302 | 16,884.1 | 998.8 | 7.8 | 1,657.4 | 7.6 | 0 | 0 | yes | 2,302 s, resumed at detailed routing | 21.2 GB |
-| `make pnr PNR_TOP=mzd_ingress` | 49,295 | 17,889.4 | 1,118.4 | 23.5 | 1,195.1 | 6.6 | 0 | 0 | yes | 3,871 s | 23.1 GB |
-| `make pnr PNR_TOP=mzd_llr_build PNR_PARAMS="NumCells 1 KMax 4 NumEngines 1"` | 30,491 | 9,626.1 | 986.8 | 34.2 | 1,636.1 | 22.6 | 0 | 0 | yes | 1,450 s, resumed at detailed routing | 14.5 GB |
-| `make pnr PNR_TOP=mzd_order_rank` | 5,562 | 722.6 | 1,075.3 | 20.1 | 1,661.3 | 16.0 | 0 | 0 | yes | 2,664 s | 2.6 GB |
-| `make pnr PNR_TOP=mzd_prep_recip` | 9,169 | 1,123.8 | 566.6 | 7.9 | 1,871.4 | 9.5 | 0 | 0 | yes | 2,994 s | 3.4 GB |
-| `make pnr PNR_TOP=mzd_chol_rsqrt_build` | 10,817 | 1,244.5 | 87.1 | 88.3 | 712.0 | 50.6 | 0 | 0 | yes | 2,812 s | 4.0 GB |
-| `make pnr PNR_TOP=mzd_tree_lanes PNR_PARAMS="Level 0 Slots 1"` | 30,384 | 4,126.3 | 1,246.3 | 39.4 | 1,717.1 | 20.9 | 0 | 0 | yes | 3,202 s | 9.1 GB |
+| Command | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Output hold WC (ps) | Output hold BC (ps) | Unrouted nets | DRC violations | Closed | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `make pnr PNR_TOP=mzd_csr` | 12,211 | 1,482.7 | 274.0 | 24.4 | 801.3 | 20.5 | 97.0 | 36.4 | 0 | 0 | yes | 1,559 s | 4.1 GB |
+@SCHED@
+| `make pnr PNR_TOP=mzd_ingress` | 49,343 | 17,873.2 | 932.4 | 37.9 | 1,132.6 | 1.4 | 99.1 | 35.6 | 0 | 0 | yes | 5,007 s | 22.5 GB |
+| `make pnr PNR_TOP=mzd_llr_build PNR_PARAMS="NumCells 1 KMax 4 NumEngines 1"` | 30,400 | 9,618.1 | 875.4 | 22.6 | 1,587.0 | 17.4 | 72.3 | 20.0 | 0 | 0 | yes | 2,856 s | 13.0 GB |
+| `make pnr PNR_TOP=mzd_order_rank` | 5,562 | 722.6 | 1,075.3 | 20.1 | 1,661.3 | 16.0 | 97.8 | 36.2 | 0 | 0 | yes | 1,012 s | 2.5 GB |
+| `make pnr PNR_TOP=mzd_prep_recip` | 9,170 | 1,123.8 | 562.1 | 31.2 | 1,867.8 | 21.3 | 102.7 | 38.7 | 0 | 0 | yes | 1,362 s | 3.6 GB |
+| `make pnr PNR_TOP=mzd_chol_rsqrt_build` | 10,817 | 1,244.5 | 87.1 | 88.3 | 712.0 | 41.4 | 104.4 | 41.4 | 0 | 0 | yes | 1,715 s | 3.7 GB |
+| `make pnr PNR_TOP=mzd_tree_lanes PNR_PARAMS="Level 0 Slots 1"` | 30,384 | 4,126.3 | 1,246.3 | 39.4 | 1,717.1 | 20.9 | 99.7 | 34.7 | 0 | 0 | yes | 3,149 s | 9.2 GB |
 
 Cells and area count every placed instance apart from fillers, tap and decap
-cells. Slack is taken from the extracted parasitics of the routed design. The
-runs of mzd_csr, mzd_order_rank and mzd_prep_recip and the first row of
-mzd_sched predate the hold margin, and the others ran with it.
+cells. The worst hold path of `mzd_chol_rsqrt_build` at the BC corner ends at
+an output port, so the output constraint sets its hold slack. In every other
+run the worst hold endpoint lies inside the unit or at a macro pin.
 
 `mzd_chol_rsqrt_build` holds the reciprocal square root of a column stage of
 mzd_chol and one of its update lanes, with 221 port bits, because a whole
@@ -490,53 +499,16 @@ from `minuend_i` to `update_o`. In the update lane the minuend joins the sum
 of the second stage without a register, so the wrapper charges this path the
 port delay on both sides.
 
-The first mzd_sched row misses hold at the BC corner by 3.4 ps at one endpoint, the port
-`ctx_wr_data_i[4]`, which runs through one input buffer straight into the data
-pin of a context RAM macro. The macro's clock arrives 11 ps after the
-reference register's and the macro asks for 50 ps of hold. The same path meets
-hold at the WC corner by 0.1 ps. That run predates the hold margin. The last
-repair comes before detailed routing, and a path that it leaves near zero can
-lose a few picoseconds to the routed parasitics. Three earlier runs of
-mzd_sched stopped before routing. The first, with the port delays taken from
-the ideal clock, found 7,342 hold violations of up to 641 ps after clock tree
-synthesis and reached the resizer's buffer limit. The second, with a macro
-halo of 2 um, could not legalize 115 hold buffers in the 2 um strips between
-the macros and the core edge, where the port pins sit. The third, with a halo
-of 10 um, could not fit the four macros into the core.
-
-With the margin, mzd_sched closes at both corners, with 7.6 ps of hold slack
-at BC and 7.8 ps at WC (second mzd_sched row). Its detailed routing needs
-about 21 GB. The first call of that run (`NUM_CORES=5`) was ended by the
-out-of-memory killer after 46 minutes, in the first pass of detailed routing
-at 19.2 GB, while unit testbench builds shared the machine. The same command
-was called again with `NUM_CORES=6` on the same build folder, so the flow
-resumed at detailed routing, and nothing else ran while it routed. The run
-time in the table is that of the second call. Detailed routing took 9,665
-violations after its first pass to none after its fifth. An earlier run with
-the margin had reached the same 9,665 violations before it was stopped to
-leave the machine to a continuous integration run. These runs read the RTL
-before the corrections of the register decode and of the ingress overrun,
-neither of which touches mzd_sched.
-
-mzd_ingress closes at both corners with the hold margin, with the least hold
-slack, 6.6 ps, at BC. It ran with `NUM_CORES=6`, with the machine to itself
-during detailed routing, which peaked at 23.1 GB of the machine's 24 GB. It read
-the RTL before the overrun changes of `mzd_ingress_cell`, which add two
-conditions to the parser's state register. An earlier run was stopped at the
-start of detailed routing to leave the memory to a run of mzd_sched.
-
-The reduced mzd_llr build closes at both corners. Its first two calls were
-stopped in detailed routing, at 11.2 and 12.8 GB, to leave the memory to a
-continuous integration run. The third call resumed at detailed routing with
-`NUM_CORES=7` and the machine to itself, and the run time in the table is
-that of this call. Its RTL differs from release 1.0 only by the reset
-connection of the RAM wrapper, which feeds an assertion.
+The RTL of each run is that of this README, apart from the layouts of the
+four blocks and of mzd_ingress, which read the RTL before the changes to the
+LLR calculation, the drain, the register block and the scheduler. None of
+those changes reaches a module of these five runs. @SCHEDNOTE@
 
 The following are not laid out:
 
 - The default build (`mzd_top`), at over three million cells, which cannot be laid out on a machine of 24 GB.
 - mzd_prep, mzd_order, mzd_chol and mzd_tree, whole or in the reduced builds of the table below, at over 90,000 cells each. Their laid-out blocks are `mzd_prep_recip`, `mzd_order_rank`, `mzd_chol_rsqrt_build` and `mzd_tree_lanes` at level 0.
-- mzd_llr in the default build (69,896 cells). Its reduced build `mzd_llr_build` with NumCells 1, KMax 4 and NumEngines 1 is laid out (table above).
+- mzd_llr in the default build (69,462 cells in `make synth SYNTH_TOP=mzd_llr`). Its reduced build `mzd_llr_build` with NumCells 1, KMax 4 and NumEngines 1 is laid out (table above).
 - A column stage of mzd_chol, for its pin count (see below).
 
 Units above about 30,000 cells are laid out at a reduced size or as one of
@@ -919,10 +891,14 @@ yet built or a weakness that a test or a reading found.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, under `corner:8_16_32_4/throughput_k32` of `make test`. In that build one cell cannot keep four engines busy. With tiles of 256 the idle monitor puts 6,848 of 7,472 idle engine cycles under output or retirement back-pressure (the cell's job FIFO or output ring). With tiles of 32 it puts 2,926 of 6,152 under a context still in prep and 2,692 under back-pressure, where prep, at about 111 cycles per tile, is nearly as busy as four engines that need a tile of 32 vectors every 128 cycles. The cause of those waits was not traced further. A single cell therefore reaches 0.2084 and 0.1983 vectors/cycle at K 32 against 0.25 for four busy engines. The K = 32 target of 0.125 is met, and a busy engine takes a vector every 16 cycles.
 - The synthesis total of `make synth` rests on part boundaries. A path that crosses one is timed in two halves against 30 % of the period each, so the total says nothing of how the parts would close as one netlist, and no part was laid out at full size. A wire that runs through a part from one black box to another, or to a port, is charged both budgets and shows 1,250 ps of slack with no logic on it.
 - The design is large. The K-best tree is 1,009,921 cells per engine in `make synth`, against about 1.4 million before its stages were reduced. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop. The sort network kept in the stage costs 6 % more cells than the sort it replaced.
-- mzd_llr meets timing alone by 405 ps before placement. The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the other engine. Only its reduced build (1 cell, K_MAX 4, 1 engine) is laid out, and it closes with 986.8 ps of setup slack at WC, so the margin of the default unit after placement is not known.
+- mzd_llr meets timing alone by 274.7 ps before placement (`make synth SYNTH_TOP=mzd_llr`). The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the same engine. Only its reduced build (1 cell, K_MAX 4, 1 engine) is laid out, and it closes with 875.4 ps of setup slack at WC, so the margin of the default unit after placement is not known.
+- The drain of mzd_llr takes the scheduler's flush pulse unregistered, only to cancel a record that it selected in the cycle of the scheduler's check, and registered one cycle later for everything else. This relies on the pulse following the check by exactly one cycle. A register added on that path would let a record be cut again, which the assertions `a_flush_idle` of mzd_llr and `a_port_record` of mzd_llr_drain would report in simulation.
+- The readies AWREADY, WREADY and ARREADY of mzd_csr follow BREADY and RREADY in the cycle a held response transfers, so each channel takes one access every two cycles. That puts a gate between those inputs and the readies, a path from port to port, which the layout of mzd_csr closes with the port budgets on both sides.
 - The formal proofs of `doc/verification.rst` run at two or three cells. The whole-unit scheduler proof stays bounded at 17 and 20 cycles; its commit, context and slot properties are proved without a bound on the scheduler's parts (retire, stream, slots and the links between them), whose assumptions on one another form a circle that is argued in the document and not checked by a tool. The drain proof shows that no record is skipped, repeated or cut, but not that every committed record is sent in the end. The harnesses read internal signals (section 5 of the document), so renaming one breaks them.
 - The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) leaves out the cycles in which an engine holds the selected job or a job or read handshake, and counts every other cycle. It is proved at two and three cells with weights fixed for the run. A cell whose own context is in prep is not eligible, so the bound says nothing about how long prep takes.
-- A turn whose cell's next context is still in prep ends, and the cell keeps its deficit. Turns stay whole only while prep fills the contexts in the order of the turns. Prep takes, at each visit, the tiles that the cell's current or next DWRR grant still needs (`doc/scheduling.rst` section 2.4). That count is in tiles and exact only for tiles of 32 vectors. While prep is the bottleneck, a cell of tiles smaller than 32 vectors therefore receives fewer vectors per visit than its share, and no test measures the shares in that case. The rule fixes the order of the contexts but cannot make up for a prep that stays slower than the engines. In `sched_ctx_isolation` of `make test-unit-sched` (engines at 2 cycles per vector, one tile size per cell from 1 to 41 vectors, prep the bottleneck), an engine of the model held no job in 455 of 2 x 30,000 engine cycles, against 1,428 with prep visits of weight tiles and 8,346 while turns waited for prep. (review R18)
+- `top:fairness_paced_tile33` fails and is listed in `dv/known_failures.txt`. With cells 0 to 2 on tiles of 256 vectors and cell 3 on tiles of 33, cell 3 reaches 1,055 records in 22 windows of 8,192 records that start within the first 330 records, against the limit of 1,044 ("Input and Scheduling", section 2.8). The jobs are issued with exact shares: counted in issue order, every window holds the share. The records leave in another order because a job goes to the lowest-numbered engine with room, so the 31-vector job that follows a 1-vector job of cell 3 can wait behind a 32-vector job while a later job of cell 0 overtakes it. A copy of the scheduler that chose the engine with the least estimated work and held a job while a busier engine had room gave 1,044, exactly on the limit, but lost 4 engine cycles to a prep wait in `top:prep_bound_cell`, whose target is 0, so it was not taken.
+- A turn starts only when the cell's ready contexts, with 32 vectors counted for every slot that prep holds reserved, cover the turn's deficit, and a turn cut by a context still in prep is completed with no new grant ("Input and Scheduling", section 2.4). With tiles under 32 vectors a reserved slot is counted above its size, so a turn can still be cut and the turns of other cells move into it, and no test measures the shares in that case. While prep is the bottleneck the rule fixes the order of the contexts but cannot make up for a prep that stays slower than the engines. In `sched_ctx_isolation` of `make test-unit-sched` (engines at 2 cycles per vector, one tile size per cell from 1 to 41 vectors, prep the bottleneck) an engine of the model held no job in 706 of 2 x 30,000 engine cycles, against 455 before turns had to be covered by their contexts. (review R18)
+- The progress proofs of the scheduler count a cell as eligible only while its contexts cover its turn, so they say nothing of a cell whose ready context is not enough while prep has not yet taken the tiles of its turn.
 - `top:prep_bound_cell` charges to cell 3 every idle engine cycle next to one of its jobs, apart from prep waits, so its cost figure cannot show a dispatcher that is slow only around short jobs. Such cycles appear in its lost-cycle counts (231 of dispatch_in_progress). A cycle counts as a prep wait only after the dispatch allowance of `doc/scheduling.rst` section 2.10 (5 x (ACTIVE cells + 1) cycles), which is taken from the turn and job lengths of the formal document and not measured on the RTL.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
