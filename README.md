@@ -490,7 +490,11 @@ run. NUM_CORES was 2 for the four blocks and mzd_csr, and 3 for the others.
 Cells and area count every placed instance apart from fillers, tap and decap
 cells. The worst hold path of `mzd_chol_rsqrt_build` at the BC corner ends at
 an output port, so the output constraint sets its hold slack. In every other
-run the worst hold endpoint lies inside the unit or at a macro pin.
+run the worst hold endpoint lies inside the unit or at a macro pin. The least
+hold slack, 1.4 ps at BC in mzd_ingress, is on a path from a write data
+register to the data pin of an input bank macro, which asks for 50 ps of
+hold. The repair aims at the 10 ps margin before detailed routing, and the
+routed parasitics took the rest.
 
 `mzd_chol_rsqrt_build` holds the reciprocal square root of a column stage of
 mzd_chol and one of its update lanes, with 221 port bits, because a whole
