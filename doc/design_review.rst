@@ -42,15 +42,18 @@ The table lists every finding.
      - Serious
      - A cell with undispatched input keeps its deficit while blocked by its
        own rings or job FIFO, and gets no new grant while it holds 32 or
-       more. A turn whose next context is still in prep ends and keeps its
-       deficit, and prep fills contexts in visits of the tiles each cell's
-       grant still needs, in cell order. A cell short only of input loses
+       more. A turn starts only when the cell's contexts cover it. A turn
+       whose next context is still in prep ends and keeps its deficit, which
+       its next turn completes with no new grant, and prep fills contexts in
+       visits of the tiles each cell's grant still needs, in cell order. A cell short only of input loses
        its deficit. The turn waits while no engine slot is free. Rings are
        sized by weight.
      - ``make test-unit-sched`` (``sched_deficit_keep``),
        ``unit:sched/run-fairness`` (``sched_dwrr_fairness``,
-       ``sched_dwrr_fairness_tile32``, ``sched_dwrr_fairness_tile32_lead``),
-       ``make test-unit-prep`` (``prep_visits``), ``make test-top-fairness``.
+       ``sched_dwrr_fairness_tile32``, ``sched_dwrr_fairness_tile32_lead``,
+       ``sched_dwrr_fairness_arrival``), ``make test-unit-prep``
+       (``prep_visits``), ``make test-top-fairness``,
+       ``make test-top-fairness_paced_tile32``.
        In ``sched_deficit_keep`` a weight-2 cell whose 96-beat output ring
        stays full after one job must hold a deficit of 32 for 6,000 cycles
        while the other cell runs. The fairness cases fail when a cell leaves
@@ -287,9 +290,13 @@ The table lists every finding.
      - ``make test-unit-sched`` (``sched_job_size``),
        ``unit:sched/run-fairness`` (``sched_dwrr_fairness``). At weight 4
        with tiles of 70 vectors the jobs must be 32, 32, 6, 32, 26 and 12,
-       where the job of 26 is cut to the deficit left. Tiles of 33 vectors
-       are not run.
-     - Fixed, tested.
+       where the job of 26 is cut to the deficit left.
+       ``sched_dwrr_fairness_tile33`` and ``make test-top-fairness_paced_tile33``
+       run a weight-1 cell on tiles of 33 vectors beside cells on tiles of 256.
+     - Fixed at dispatch, tested. The jobs are issued with exact shares, but
+       the engine choice reorders records on the output, and
+       ``top:fairness_paced_tile33`` misses the limit by 11 records (a known
+       failure, listed in README).
    * - R17
      - A modulation change applies at a dispatch that the receiver cannot see,
        and 16-QAM and 64-QAM records at 4 layers have the same length.
