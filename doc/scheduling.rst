@@ -666,7 +666,7 @@ check steps (section 2.4), so it adds a few cycles and no prep time to the
 wait. ``make test-unit-sched`` (``sched_start_latency``) measured a worst
 start of 496 cycles over 40 starts with seven backlogged cells, against
 1,010 cycles while turns waited for prep. At the top level,
-``make test-top-start_latency`` measured a worst start of 955 cycles at the
+``make test-top-start_latency`` measured a worst start of 1,158 cycles at the
 reset register values, 64-QAM and seven backlogged cells.
 
 2.10 Engine Occupancy
@@ -777,13 +777,13 @@ none.
 =============================================  ============  ============
 Figure                                         Cell 3 idle   Cell 3 busy
 =============================================  ============  ============
-Rate of cells 0 to 2 (vectors/cycle)           0.2500        0.1950
-Rate of cell 3 (vectors/cycle)                 none          0.0152
-Share S of cell 3                              none          22.06 %
-Lost cycles, job_shorter_than_quantum          0             9,831
-Lost cycles, dispatch_in_progress              0             231
+Rate of cells 0 to 2 (vectors/cycle)           0.2500        0.2093
+Rate of cell 3 (vectors/cycle)                 none          0.0118
+Share S of cell 3                              none          15.93 %
+Lost cycles, job_shorter_than_quantum          0             6,416
+Lost cycles, dispatch_in_progress              0             170
 Lost cycles, tile_context_not_ready            0             0
-Cost beyond the cycles of cell 3                             -0.09 %
+Cost beyond the cycles of cell 3                             0.44 %
 =============================================  ============  ============
 
 Every lost cycle of the second run lies next to a job of cell 3, so every

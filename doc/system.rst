@@ -201,13 +201,13 @@ models are the composed models on the stimulus, and the RTL is the loop of
 =====================================  ==================  ==================
 Figure                                 Models              RTL
 =====================================  ==================  ==================
-Pass 1 block errors of 80              43                  42
-Pass 1 bit errors of 24,320            1,408               1,382
-Pass 2 block errors of 80              22                  22
-Pass 2 bit errors of 24,320            1,035               1,023
+Pass 1 block errors of 80              43                  43
+Pass 1 bit errors of 24,320            1,406               1,403
+Pass 2 block errors of 80              21                  22
+Pass 2 bit errors of 24,320            1,061               1,076
 =====================================  ==================  ==================
 
-The limits of pass 2 are 25 blocks and 1,442 bits. All 160 decoder outputs
+The limits of pass 2 are 24 blocks and 1,471 bits. All 160 decoder outputs
 equal the decoder model, and no glue mismatch was found. The table gives the
 detector's accuracy on the loop's own inputs, with 38,400 bits per pass.
 
@@ -215,14 +215,14 @@ detector's accuracy on the loop's own inputs, with 38,400 bits per pass.
 Pass       Hard-decision bit errors, RTL       Sign agreement where the model's
            / model                             magnitude exceeds 1
 =========  ==================================  ==================================
-1          3,553 / 3,524                       100 % of 33,409 bits
-2          2,047 / 2,032                       100 % of 35,929 bits
+1          3,519 / 3,524                       100 % of 33,409 bits
+2          2,050 / 2,036                       100 % of 35,981 bits
 =========  ==================================  ==================================
 
 6. Run Time
 ===========
 
-The test builds, writes the stimulus while it builds, simulates 92,231
+The test builds, writes the stimulus while it builds, simulates 92,517
 cycles and scores the dumps. The table gives the run time on two cores
 (``taskset``, ``JOBS=2``), measured on a machine that other jobs shared,
 so the wall time depends on their load.

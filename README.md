@@ -91,8 +91,8 @@ The block provides the following. Each item names the tests that exercise it.
 - MMSE ordering in real mode and complex per-layer mode with a stable sort, and reuse of a saved permutation with its validity check (`unit:order`, `top:worked_example`, `top:order_256qam`).
 - Per-tile Gram matrix, MMSE matrix by LDL solve, and reciprocals by seed table and Newton steps, one tile every 111 cycles at Nr = 16 (`unit:prep`).
 - Index-reversed 8x8 Cholesky with pivot floor and both substitutions, in a hand-written pipeline of eight column stages, a forward substitution stage and an output scaling stage on 45 multipliers, one vector every 8 cycles (`unit:chol`).
-- K-best search over eight level stages with the prior term, and max-log LLRs with clip, prior subtraction, de-permutation and 8-bit saturation (`unit:tree`, `unit:llr`, `top:corner_cases`, `top:accuracy_16qam`, `top:accuracy_64qam`, `top:accuracy_qpsk`).
-- Deficit weighted round robin over 32-vector quanta times a weight of 1 to 4, turns that end rather than wait for prep, prep visits sized by each cell's DWRR grant, four context slots per cell, quarantine of faulted cells, and a flush that waits for all work of the cell (`unit:sched`, `top:fairness`, `top:prep_bound_cell`, `top:flush_reenable`).
+- K-best search over eight level stages with the prior term, and max-log LLRs with clip, prior subtraction, de-permutation and 8-bit saturation (`unit:tree`, `unit:llr`, `top:corner_cases`, `top:llr_saturated`, `top:accuracy_16qam`, `top:accuracy_64qam`, `top:accuracy_qpsk` and the accuracy runs on further seeds).
+- Deficit weighted round robin over 32-vector quanta times a weight of 1 to 4, turns that start once their contexts cover them and end rather than wait for prep, prep visits sized by each cell's DWRR grant, four context slots per cell, quarantine of faulted cells, and a flush that waits for all work of the cell and never cuts a record (`unit:sched`, `top:fairness`, `top:fairness_paced_tile32`, `top:prep_bound_cell`, `top:flush_reenable`, `top:flush_drain`).
 - 128-bit AXI4-Stream output with per-cell rings in a 16 KiB buffer and downstream credits, and records that carry the modulation and Nt that produced them (`unit:llr`, `top:isolation_stall`, `top:reconfig`).
 - AXI4-Lite registers with refusals, sticky status, counters and an interrupt, and the C header `sw/include/mzd_regs.h`. The ID register reads 0x4D5A_0100, version 1.0 with MAJOR in bits 15:8 and MINOR in bits 7:0 (`unit:csr`).
 - Build corners: the default 8 cells, NR_MAX 16, K_MAX 16 and 2 engines, and the corners 1/4/4/1 and 8/16/32/4 (cells, NR_MAX, K_MAX, engines), linted by `make lint` and tested by `corner:1_4_4_1` and `corner:8_16_32_4`.
@@ -113,31 +113,35 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Aggregate throughput | 64-QAM, K 16, priors: 1 cell (1,024-beat rings) and 2 cells (512) with tiles of 256, 1 cell (1,024) and 4 cells (256) with tiles of 32 | 0.2500, 0.2500, 0.2500, 0.2500 vectors/cycle | 0.25 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 256-QAM, K 16, priors and saved order, the same four cases | 0.1250, 0.1250, 0.1250, 0.1250 vectors/cycle | 0.125 | `make test-top-throughput_64qam` |
 | Aggregate throughput | 64-QAM, K 32, 8/16/32/4 corner build (4 engines), the same four cases | 0.2084, 0.2500, 0.1983, 0.2500 vectors/cycle | 0.125 | `make test-corner-8_16_32_4-throughput_k32` |
-| Vectors per busy engine cycle | the same K 32 cases, busy cycles being the window less the idle cycles of each engine | 0.0625, 0.0625, 0.0625, 0.0625 (2,297 vectors in 36,752 cycles, 4,608 in 73,728, 1,551 in 24,824, 1,536 in 24,576) | 1/16, one vector per engine allowed at the window edge | `make test-corner-8_16_32_4-throughput_k32` |
+| Vectors per busy engine cycle | the same K 32 cases, busy cycles being the window less the idle cycles of each engine | 0.0625, 0.0625, 0.0625, 0.0625 (2,297 vectors in 36,752 cycles, 4,608 in 73,728, 1,552 in 24,825, 1,536 in 24,576) | 1/16, one vector per engine allowed at the window edge | `make test-corner-8_16_32_4-throughput_k32` |
 | Engine idle cycles | every 64-QAM and 256-QAM case at K 16 above, per engine, over the measured records (`IDLE` lines) | 0 | none, printed and not checked | `make test-top-throughput_64qam` |
 | Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, 64-QAM, K 16, Nr 8, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,096, 2,048, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 32 | 4,128, 2,016, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
+| Fairness, worst count per cell in an 8,192-record window | the same with tiles of 32, cells enabled while input arrives 4:2:1:1 from the enables on, seeds 1 to 4 | 4,128, 2,016, 1,024, 1,024 records on every seed | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile32` |
+| Fairness, worst count per cell in an 8,192-record window | the same with tiles of 256 on cells 0 to 2 and of 33 on cell 3, seeds 1 to 3 | 4,065, 2,058 to 2,064, 1,040 to 1,044, 1,055 records: missed for cell 3 (see Known Issues) | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile33` |
 | Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats, 16, 8, 4 and 4 tiles of 256, every cell backlogged past the rate window | 0.0000 % (0.2505 vectors/cycle with the fifth cell idle, 0.2505 with it stalled) | 2 % | `make test-top-fairness`, `make test-top-fairness_rate_window` |
 | Cost of a stalled cell to the others | cells 0 to 2 at 16-QAM, K 16, records 512 to 2,560, cell 3 with its output stalled against cell 3 idle | 0.0000 % | 2 % | `make test-top-isolation_stall` |
 | Cost of a cell faulted by a malformed packet | the same cells, cell 3 FAULTED by a header with Nt = 5 against cell 3 idle | 0.0000 % | 2 % | `make test-top-isolation_format` |
-| Cost of a cell whose vectors are flagged PIVOT | the same cells, cell 3 on a rank-deficient tile against a healthy tile of the same shape | 0.0000 % | 2 % | `make test-top-isolation_pivot` |
+| Cost of a cell whose vectors are flagged PIVOT | the same cells, cell 3 on a rank-deficient tile against a healthy tile of the same shape | -0.08 % (0.1881 and 0.1883 vectors/cycle) | 2 % | `make test-top-isolation_pivot` |
 | Engine cycles lost to a prep wait while another cell could issue | cells 0 to 2 at weights 1:2:1 with tiles of 256, cell 3 at weight 4 with tiles of 1 to 4 vectors, 64-QAM, K 16, rings of 128, 256, 128 and 512 beats | 0 with cell 3 idle, 0 with it sending | 0 | `make test-top-prep_bound_cell` |
-| Cost of a prep-bound cell to the others, beyond its own engine cycles | the same, 8, 16 and 8 tiles of cells 0 to 2, window of 6,144 records | -0.09 % (0.2500 vectors/cycle with cell 3 idle, 0.1950 with it sending, cell 3 holding 22.1 % of the engine cycles) | 2 % | `make test-top-prep_bound_cell` |
+| Cost of a prep-bound cell to the others, beyond its own engine cycles | the same, 8, 16 and 8 tiles of cells 0 to 2, window of 6,144 records | 0.44 % (0.2500 vectors/cycle with cell 3 idle, 0.2093 with it sending, cell 3 holding 15.9 % of the engine cycles) | 2 % | `make test-top-prep_bound_cell` |
 | 256-QAM records under MMSE ordering | 273 vectors in real and complex mode, 107 of them with more than one allowed order | every permutation allowed, all equal to the model's stable order | an allowed order, LLRs within the datapath tolerance | `make test-top-order_256qam` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3, windows of 2,048 records | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
-| Start latency, worst | seven cells backlogged at weight 1, 64-QAM, K 16, six trials. Wait of cell 7 from its last input beat to its first record, less the same wait with cell 7 alone | 955 cycles | 4,096 | `make test-top-start_latency` |
-| Hard-decision bit errors, block / model | 4x4, 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 421/414, 160/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
-| Hard-decision bit errors, block / model | 4x4, 64-QAM, K 16, 14 / 17 / 20 dB, 6,144 bits each | 500/493, 177/176, 80/82 | at most 1.1 x model | `make test-top-accuracy_64qam` |
+| Start latency, worst | seven cells backlogged at weight 1, 64-QAM, K 16, six trials. Wait of cell 7 from its last input beat to its first record, less the same wait with cell 7 alone | 1,158 cycles | 4,096 | `make test-top-start_latency` |
+| Hard-decision bit errors, block / model | 4x4, 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 413/414, 151/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
+| Hard-decision bit errors, block / model | the same on seeds 2120 and 2126 | 248/248, 100/100, 8/8 and 306/305, 196/196, 6/6 | at most 1.1 x model | `make test-top-accuracy_16qam_seed2120`, `make test-top-accuracy_16qam_seed2126` |
+| Hard-decision bit errors, block / model | 4x4, 64-QAM, K 16, 14 / 17 / 20 dB, 6,144 bits each | 488/493, 175/176, 82/82 | at most 1.1 x model | `make test-top-accuracy_64qam` |
+| Hard-decision bit errors, block / model | the same on seed 2164 | 419/419, 197/199, 73/73 | at most 1.1 x model | `make test-top-accuracy_64qam_seed2164` |
 | LLR sign agreement where the model's magnitude exceeds 1 | both sets above | 100 % of 11,546 and 17,459 bits | 99.5 % | `make test-top-accuracy_16qam`, `make test-top-accuracy_64qam` |
-| Agreement with exhaustive max-log MAP | 4x4 QPSK, 4 dB, 2,048 bits | 99.95 % | 99 % | `make test-top-accuracy_qpsk` |
+| Agreement with exhaustive max-log MAP | 4x4 QPSK, 4 dB, 2,048 bits | 100 % | 99 % | `make test-top-accuracy_qpsk` |
 | Cholesky interval | back to back, 96 vectors in 35 jobs, and 64 vectors with a job switch at every vector | 8.0000 and 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM and 256-QAM, 64 back-to-back vectors each | 8.00, 8.00, 16.00 cycles per vector | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111.0 cycles per tile | 128 | `make test-unit-prep` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 97.9 % (2,038 of 2,081 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.4 % (1,389 of 1,412 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,049 of 2,091 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.7 % (1,405 of 1,424 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 | Cover points of `dv/unit/ldpc_top/tb_ldpc_cover.sv` | the same data, from `unit:ldpc_top` and `unit:ldpc_accuracy` | 52 of 52 hit | every point hit | `make coverage` |
-| Formal tasks | proofs and covers of "Formal Proofs" | 35 of 35 passed, 25 of the detector and 10 of the LDPC decoder, `ldpc_progress/reach` by failing as it must (216 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
+| Formal tasks | proofs and covers of "Formal Proofs" | 35 of 35 passed, 25 of the detector and 10 of the LDPC decoder, `ldpc_progress/reach` by failing as it must (204 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
 | Mutants | one-line faults of `dv/mutants/mutants.tsv`, 33 of the detector and 30 of the LDPC decoder | 61 killed, m59 proved equivalent by eqy (`dv/mutants/m59.eqy`) and m57 waived (`dv/mutants/waivers.tsv`, see Known Issues), in the last whole `.ci/run` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
@@ -159,13 +163,13 @@ assertion.
 | mzd_csr | 70 of 70, 100.0 % | 45 of 46, 97.8 % |
 | mzd_ingress | 92 of 94, 97.9 % | 102 of 104, 98.1 % |
 | LDPC decoder (`rtl/ldpc`, ZMAX 32 builds) | 713 of 731, 97.5 % | 327 of 332, 98.5 % |
-| mzd_llr | 76 of 77, 98.7 % | 115 of 116, 99.1 % |
+| mzd_llr | 80 of 80, 100.0 % | 117 of 118, 99.2 % |
 | mzd_order | 122 of 122, 100.0 % | 218 of 218, 100.0 % |
-| mzd_prep | 313 of 319, 98.1 % | 189 of 196, 96.4 % |
-| mzd_sched | 72 of 74, 97.3 % | 140 of 142, 98.6 % |
+| mzd_prep | 313 of 319, 98.1 % | 191 of 196, 97.4 % |
+| mzd_sched | 79 of 81, 97.5 % | 152 of 152, 100.0 % |
 | mzd_top | 2 of 2, 100.0 % | none |
 | mzd_tree | 113 of 113, 100.0 % | 132 of 136, 97.1 % |
-| Total | 2,038 of 2,081, 97.9 % | 1,389 of 1,412, 98.4 % |
+| Total | 2,049 of 2,091, 98.0 % | 1,405 of 1,424, 98.7 % |
 
 ### Continuous Integration Time
 
@@ -842,13 +846,13 @@ E 480. The table lists the figures that the test printed.
 
 | Figure | Condition | Result | Target | Make target |
 |---|---|---|---|---|
-| Block errors of the composed models, pass 1 / pass 2 | 80 blocks, detector model, glue and bit-true decoder model | 43 / 22 | fewer in pass 2 | `make test-system-loop` |
-| Bit errors of the composed models, pass 1 / pass 2 | the same, 24,320 bits | 1,408 / 1,035 | none, printed | `make test-system-loop` |
-| Block errors of the RTL, pass 1 / pass 2 | the same blocks through mzd_top and mzd_ldpc_top | 42 / 22 | fewer in pass 2, pass 2 at most 1.1 x models + 1 block (25) | `make test-system-loop` |
-| Bit errors of the RTL, pass 1 / pass 2 | the same | 1,382 / 1,023 | pass 2 at most 1.1 x models + K' (1,442) | `make test-system-loop` |
+| Block errors of the composed models, pass 1 / pass 2 | 80 blocks, detector model, glue and bit-true decoder model | 43 / 21 | fewer in pass 2 | `make test-system-loop` |
+| Bit errors of the composed models, pass 1 / pass 2 | the same, 24,320 bits | 1,406 / 1,061 | none, printed | `make test-system-loop` |
+| Block errors of the RTL, pass 1 / pass 2 | the same blocks through mzd_top and mzd_ldpc_top | 43 / 22 | fewer in pass 2, pass 2 at most 1.1 x models + 1 block (24) | `make test-system-loop` |
+| Bit errors of the RTL, pass 1 / pass 2 | the same | 1,403 / 1,076 | pass 2 at most 1.1 x models + K' (1,471) | `make test-system-loop` |
 | Decoder output equal to the decoder model on the RTL detector's LLRs | both passes, every status, hard-bit and soft beat | 160 of 160 blocks | every block | `make test-system-loop` |
-| Hard-decision bit errors of the detector, block / model on the same inputs | pass 1 / pass 2, 38,400 bits each | 3,553 / 3,524 and 2,047 / 2,032 | at most 1.1 x model | `make test-system-loop` |
-| LLR sign agreement where the model's magnitude exceeds 1 | the same | 100 % of 33,409 and 35,929 bits | 99.5 % | `make test-system-loop` |
+| Hard-decision bit errors of the detector, block / model on the same inputs | pass 1 / pass 2, 38,400 bits each | 3,519 / 3,524 and 2,050 / 2,036 | at most 1.1 x model | `make test-system-loop` |
+| LLR sign agreement where the model's magnitude exceeds 1 | the same | 100 % of 33,409 and 35,981 bits | 99.5 % | `make test-system-loop` |
 | Run time of the whole test, build included | two cores (`taskset`, `JOBS=2`), machine shared | 5 min 13 s (503 s of processor time) with 1.6 cores used, 7 min 53 s (515 s) with 1.1 | about 6 min, the guide for this test | `make test-system-loop` |
 
 ## Release 1.0
@@ -903,7 +907,7 @@ yet built or a weakness that a test or a reading found.
 - `top:fairness_paced_tile33` fails and is listed in `dv/known_failures.txt`. With cells 0 to 2 on tiles of 256 vectors and cell 3 on tiles of 33, cell 3 reaches 1,055 records in 22 windows of 8,192 records that start within the first 330 records, against the limit of 1,044 ("Input and Scheduling", section 2.8). The jobs are issued with exact shares: counted in issue order, every window holds the share. The records leave in another order because a job goes to the lowest-numbered engine with room, so the 31-vector job that follows a 1-vector job of cell 3 can wait behind a 32-vector job while a later job of cell 0 overtakes it. A copy of the scheduler that chose the engine with the least estimated work and held a job while a busier engine had room gave 1,044, exactly on the limit, but lost 4 engine cycles to a prep wait in `top:prep_bound_cell`, whose target is 0, so it was not taken.
 - A turn starts only when the cell's ready contexts, with 32 vectors counted for every slot that prep holds reserved, cover the turn's deficit, and a turn cut by a context still in prep is completed with no new grant ("Input and Scheduling", section 2.4). With tiles under 32 vectors a reserved slot is counted above its size, so a turn can still be cut and the turns of other cells move into it, and no test measures the shares in that case. While prep is the bottleneck the rule fixes the order of the contexts but cannot make up for a prep that stays slower than the engines. In `sched_ctx_isolation` of `make test-unit-sched` (engines at 2 cycles per vector, one tile size per cell from 1 to 41 vectors, prep the bottleneck) an engine of the model held no job in 706 of 2 x 30,000 engine cycles, against 455 before turns had to be covered by their contexts. (review R18)
 - The progress proofs of the scheduler count a cell as eligible only while its contexts cover its turn, so they say nothing of a cell whose ready context is not enough while prep has not yet taken the tiles of its turn.
-- `top:prep_bound_cell` charges to cell 3 every idle engine cycle next to one of its jobs, apart from prep waits, so its cost figure cannot show a dispatcher that is slow only around short jobs. Such cycles appear in its lost-cycle counts (231 of dispatch_in_progress). A cycle counts as a prep wait only after the dispatch allowance of `doc/scheduling.rst` section 2.10 (5 x (ACTIVE cells + 1) cycles), which is taken from the turn and job lengths of the formal document and not measured on the RTL.
+- `top:prep_bound_cell` charges to cell 3 every idle engine cycle next to one of its jobs, apart from prep waits, so its cost figure cannot show a dispatcher that is slow only around short jobs. Such cycles appear in its lost-cycle counts (170 of dispatch_in_progress). A cycle counts as a prep wait only after the dispatch allowance of `doc/scheduling.rst` section 2.10 (5 x (ACTIVE cells + 1) cycles), which is taken from the turn and job lengths of the formal document and not measured on the RTL.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
@@ -911,7 +915,7 @@ yet built or a weakness that a test or a reading found.
 - No test sends whole packets against the credit count of mzd_ingress while the ring fills. `sched_job_size` of `make test-unit-sched` takes the input stall flag from its own model, and the ingress and top-level sources send beats on credit, so the ingress stall flag of a nearly full ring is checked only with no room left (review R2).
 - No run measures the block's rate at K = 32 with 256-QAM. `make test-unit-tree` (`rate_k32_256qam`) checks the tree interval of 32 cycles per vector for that case, taking its limit from the RTL's own interval function, and the corner test of K = 32 runs 64-QAM only (review R12).
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
-- The base rate of `make test-top-isolation_pivot` (three cells with a healthy fourth) fell from 0.1893 to 0.1860 vectors/cycle with the prep visit order of `doc/scheduling.rst` section 2.4. Both runs of that test moved together, so the cost stays at 0.0000 %, and the drop was not investigated.
+- The base rate of `make test-top-isolation_pivot` (three cells at 16-QAM with a healthy fourth) is 0.1881 vectors/cycle, below the 0.25 of two busy engines. It moved from 0.1893 to 0.1860 with the prep visit order and to 0.1881 with the covered-turn rule of `doc/scheduling.rst` section 2.4. Both runs of the test move together, so the cost stays near 0 %, and the idle engine cycles were not investigated.
 - No exclusion is listed, so the coverage misses include lines that may be unreachable by design, such as default items of full case statements. The misses are written to `build/cov/coverage/misses.txt`.
 - The LDPC decoder misses 18 line points and 5 branch points in `make coverage` (last whole `.ci/run`). Six are default items of full case statements (the state machines of mzd_ldpc_banks, mzd_ldpc_core, mzd_ldpc_egress, mzd_ldpc_ingress and mzd_ldpc_ratedm, and the register write decode of mzd_ldpc_csr). Ten are case items and if branches that leave a function through `return` (the numerator of mzd_ldpc_k0, `sat_app` of mzd_ldpc_cnu and the lifting size check of mzd_ldpc_ingress), which Verilator 5.052 counts as 0 even when they run, as a small example built with `--coverage-line` showed. The other seven are the update matrix function of mzd_ldpc_crc, which runs only at elaboration to form the constant XOR masks. More than two thirds of the LDPC line points belong to the edge table ROM (`mzd_ldpc_bg_rom`), and all of those are hit.
 - `dv/unit/ldpc_top/tb_ldpc_cover.sv` takes ITER_CAP from the register writes on the AXI4-Lite port at their write response, so a descriptor taken between a register update and its response would be scored against the old value. `unit:ldpc_top` changes ITER_CAP only while no descriptor is offered, and `unit:ldpc_accuracy` leaves it at its reset value.
