@@ -478,12 +478,13 @@ The table lists the layout runs of the current RTL and SDC, each printed by
 is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
 resident set of one process of the run, as `/usr/bin/time -v` printed it.
 Simulations, syntheses or other layout runs shared the machine during every
-run. NUM_CORES was 2 for the four blocks and mzd_csr, and 3 for the others.
+run. NUM_CORES was 2 for the four blocks and mzd_csr, 3 for mzd_ingress and
+the reduced mzd_llr build, and 6 for the call of mzd_sched in the table.
 
 | Command | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Output hold WC (ps) | Output hold BC (ps) | Unrouted nets | DRC violations | Closed | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `make pnr PNR_TOP=mzd_csr` | 12,211 | 1,482.7 | 274.0 | 24.4 | 801.3 | 20.5 | 97.0 | 36.4 | 0 | 0 | yes | 1,559 s | 4.1 GB |
-@SCHED@
+| `make pnr PNR_TOP=mzd_sched` | 49,163 | 17,540.7 | 913.9 | 6.6 | 1,678.9 | 9.7 | 92.7 | 32.8 | 0 | 0 | yes | 2,024 s, resumed at detailed routing | 22.9 GB |
 | `make pnr PNR_TOP=mzd_ingress` | 49,343 | 17,873.2 | 932.4 | 37.9 | 1,132.6 | 1.4 | 99.1 | 35.6 | 0 | 0 | yes | 5,007 s | 22.5 GB |
 | `make pnr PNR_TOP=mzd_llr_build PNR_PARAMS="NumCells 1 KMax 4 NumEngines 1"` | 30,400 | 9,618.1 | 875.4 | 22.6 | 1,587.0 | 17.4 | 72.3 | 20.0 | 0 | 0 | yes | 2,856 s | 13.0 GB |
 | `make pnr PNR_TOP=mzd_order_rank` | 5,562 | 722.6 | 1,075.3 | 20.1 | 1,661.3 | 16.0 | 97.8 | 36.2 | 0 | 0 | yes | 1,012 s | 2.5 GB |
@@ -510,7 +511,15 @@ port delay on both sides.
 The RTL of each run is that of this README, apart from the layouts of the
 four blocks and of mzd_ingress, which read the RTL before the changes to the
 LLR calculation, the drain, the register block and the scheduler. None of
-those changes reaches a module of these five runs. @SCHEDNOTE@
+those changes reaches a module of these five runs.
+
+The first call of mzd_sched ran with `NUM_CORES=2` on two cores beside a
+continuous integration run and was stopped in the second pass of detailed
+routing after about 63 minutes. The same command was called again with
+`NUM_CORES=6` on the same build folder, so the flow resumed at detailed
+routing with the machine to itself, and the run time in the table is that of
+the second call. The worst hold path of mzd_sched at WC, 6.6 ps, is the
+removal check of the reset port at a register of the retirement unit.
 
 The following are not laid out:
 
@@ -869,7 +878,7 @@ figure.
 
 | Target | Best figure in 1.0 | Make target |
 |---|---|---|
-| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,538,631 cells, worst slack 477.6 ps before placement. Closed at both corners: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
+| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts, before the corrections of the LLR calculation, the drain, the scheduler and the register block: 3,538,631 cells, worst slack 477.6 ps before placement. Closed at both corners on the current RTL and SDC: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
 | The worked example of the reference document reproduced from its printed H and y | The printed MMSE outputs and the order 3, 1, 2, 4 are reproduced only with two signs of the printed inputs inverted, and `unit:order/run-printed` fails | `make test-unit-order` |
 | Gate-level simulation of the released RTL | Not run on the 1.0 RTL. The last netlist of the `1_4_4_1` build, from earlier RTL, passed `smoke_qpsk_short` (28 records) | `make gatesim` |
 | `.ci/run` within half an hour | 53 min 24 s, all stages passed, with a layout run on the same machine for about 30 minutes of it | `.ci/run` |
@@ -927,7 +936,7 @@ yet built or a weakness that a test or a reading found.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record. Elaboration checks next to every read and write-back hold the stages to these ranges (section 5.2 of `doc/datapath.rst`), but a read that `record_live` leaves out goes unnoticed while another read of the same entry keeps the range open, and the Verilator simulation builds only warn when a check fails.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
-- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 477.6 ps before placement) and by the layouts of single units and blocks. mzd_sched and mzd_ingress close at full size with the hold margin, mzd_csr closes in a run from before the margin, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 21.2 and 23.1 GB, so each needs the machine to itself.
+- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 477.6 ps before placement) and by the layouts of single units and blocks. mzd_sched, mzd_ingress and mzd_csr close at full size, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 22.9 and 22.5 GB, so each needs the machine nearly to itself.
 - `make gatesim` runs the short case `smoke_qpsk_short` (28 records). The 110-record case `smoke_qpsk_small` has not run to its end on a netlist with the resets: it matched its first 20 records and was stopped at cycle 1,998, and a whole run would take about three hours at the measured speed. The area-script netlist of the build cannot be compiled by Icarus in this machine's 23 GB. The resets of `mzd_prep_solve`, `mzd_sched_slots` and `mzd_order` guard against a hazard that was found by reading and not seen in a simulation.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
