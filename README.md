@@ -478,7 +478,7 @@ The table lists the layout runs of the current RTL and SDC, each printed by
 is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
 resident set of one process of the run, as `/usr/bin/time -v` printed it.
 Simulations, syntheses or other layout runs shared the machine during every
-run. NUM_CORES was 2 for the four blocks and mzd_csr, 3 for mzd_ingress and
+run apart from the second call of mzd_sched. NUM_CORES was 2 for the four blocks and mzd_csr, 3 for mzd_ingress and
 the reduced mzd_llr build, and 6 for the call of mzd_sched in the table.
 
 | Command | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Output hold WC (ps) | Output hold BC (ps) | Unrouted nets | DRC violations | Closed | Run time | Peak memory |
