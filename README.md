@@ -265,7 +265,7 @@ twice.
 
 | Part | Cells | Area (um2) | Worst slack (ps) | Worst path | Peak memory (GB) | Run time |
 |---|---|---|---|---|---|---|
-| mzd_top, engines as black boxes | 334,429 | 69,560 | 477.6 | register to an engine port (`vec_ready_i`) | 1.6 | 19 min 53 s |
+| mzd_top, engines as black boxes | 340,201 | 70,189 | 490.0 | register to an engine port (`vec_ready_i`) | 1.7 | 13 min 50 s |
 | mzd_order | 219,819 | 28,660 | 1,096.3 | input port to output port (`ctx_i` to `ctx_ready_o`) | 1.1 | 16 min 33 s |
 | mzd_chol | 372,361 | 47,750 | 508.1 | register to output port (`vec_ready_o`) | 1.8 | 37 min 37 s |
 | mzd_tree, level stages as black boxes | 70,859 | 8,832 | 1,049.3 | register to output port (`vec_ready_o`) | 0.8 | 8 min 13 s |
@@ -277,23 +277,24 @@ twice.
 | mzd_tree_stage, level 5 | 124,492 | 15,520 | 584.0 | register to register (batch sort) | 0.8 | 9 min 57 s |
 | mzd_tree_stage, level 6 | 127,089 | 15,693 | 693.9 | register to register (batch sort) | 0.8 | 10 min 7 s |
 | mzd_tree_stage, level 7 | 128,647 | 15,775 | 769.3 | register to register (batch sort) | 0.8 | 10 min 22 s |
-| Full build, two engines | 3,538,631 | 475,777 | 477.6 | | | |
+| Full build, two engines | 3,544,403 | 476,406 | 490.0 | | | |
 
 Every part meets timing. The tree of one engine comes to 1,009,921 cells and
 126,699 um2, against 1,393,439 cells for the whole tree before its level
 stages were reduced. The parts ran two at a time beside simulations and
 layout runs, in several calls of `make synth SYNTH_PARTS="<parts>"`: the
 engine parts first, then a rerun of the mzd_tree part after the last change
-of `syn/mzd.sdc`, and mzd_top last, after the latest scheduler and prep
-changes. The parts read different commits of `rtl/` (the column rtl of
-`total.rpt`). Between those commits only mzd_prep, mzd_sched, mzd_top and one
-package constant that only they use changed, apart from elaboration checks in
-mzd_chol that add no logic and came in before the mzd_chol part ran. After the
-mzd_top part ran, the ID register of mzd_csr took the version fields, a
-change of one read constant, and no part was synthesized again. The later
-corrections of the LLR calculation, the output drain, the scheduler and the
-register block are not in the parts either. Those units synthesized alone on
-the current RTL are in the next table.
+of `syn/mzd.sdc`, and mzd_top last. The mzd_top part was run again alone on
+the current RTL (`make synth SYNTH_PARTS=mzd_top`), and its sum line in the
+table adds it to the engine parts of the earlier calls. The parts read
+different commits of `rtl/` (the column rtl of `total.rpt`). Since the engine
+parts ran, only units of the top part (mzd_prep, mzd_sched, mzd_csr, mzd_llr,
+mzd_top) and one package constant that only they use changed, apart from
+elaboration checks in mzd_chol that add no logic and came in before the
+mzd_chol part ran. The last change of `syn/mzd.sdc` sets a minimum output
+delay, which timing before placement does not check. A call with
+`SYNTH_PARTS` alone finds the reports of the other parts missing when their
+folder is new, so its own sum fails.
 
 In the rest of mzd_tree the token runs as a wire from one black-box stage to
 the next and from the last stage to the `vec_o` port. Such a path is charged
@@ -301,8 +302,7 @@ the port budget at both ends, so it shows 1,250 ps of slack with no logic on
 it. The worst path of mzd_order is five gates from its context input to its
 context ready output, so it carries both port budgets. The worst path of the
 top part runs from the phase register of an engine's LLR calculation to that
-engine's `vec_ready_i`. Its worst register-to-register path, from an output
-buffer macro into the pivot register of the LLR buffer, has 482.8 ps.
+engine's `vec_ready_i`. Its worst register-to-register slack is 530.0 ps.
 
 Units synthesized alone and earlier figures are listed below. Each row names
 the run that printed it.
@@ -878,7 +878,7 @@ figure.
 
 | Target | Best figure in 1.0 | Make target |
 |---|---|---|
-| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts, before the corrections of the LLR calculation, the drain, the scheduler and the register block: 3,538,631 cells, worst slack 477.6 ps before placement. Closed at both corners on the current RTL and SDC: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
+| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,544,403 cells, worst slack 490.0 ps before placement. Closed at both corners on the current RTL and SDC: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
 | The worked example of the reference document reproduced from its printed H and y | The printed MMSE outputs and the order 3, 1, 2, 4 are reproduced only with two signs of the printed inputs inverted, and `unit:order/run-printed` fails | `make test-unit-order` |
 | Gate-level simulation of the released RTL | Not run on the 1.0 RTL. The last netlist of the `1_4_4_1` build, from earlier RTL, passed `smoke_qpsk_short` (28 records) | `make gatesim` |
 | `.ci/run` within half an hour | 53 min 24 s, all stages passed, with a layout run on the same machine for about 30 minutes of it | `.ci/run` |
@@ -936,7 +936,7 @@ yet built or a weakness that a test or a reading found.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record. Elaboration checks next to every read and write-back hold the stages to these ranges (section 5.2 of `doc/datapath.rst`), but a read that `record_live` leaves out goes unnoticed while another read of the same entry keeps the range open, and the Verilator simulation builds only warn when a check fails.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
-- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 477.6 ps before placement) and by the layouts of single units and blocks. mzd_sched, mzd_ingress and mzd_csr close at full size, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 22.9 and 22.5 GB, so each needs the machine nearly to itself.
+- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 490.0 ps before placement) and by the layouts of single units and blocks. mzd_sched, mzd_ingress and mzd_csr close at full size, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 22.9 and 22.5 GB, so each needs the machine nearly to itself.
 - `make gatesim` runs the short case `smoke_qpsk_short` (28 records). The 110-record case `smoke_qpsk_small` has not run to its end on a netlist with the resets: it matched its first 20 records and was stopped at cycle 1,998, and a whole run would take about three hours at the measured speed. The area-script netlist of the build cannot be compiled by Icarus in this machine's 23 GB. The resets of `mzd_prep_solve`, `mzd_sched_slots` and `mzd_order` guard against a hazard that was found by reading and not seen in a simulation.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
