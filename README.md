@@ -285,8 +285,9 @@ stages were reduced. The parts ran two at a time beside simulations and
 layout runs, in several calls of `make synth SYNTH_PARTS="<parts>"`: the
 engine parts first, then a rerun of the mzd_tree part after the last change
 of `syn/mzd.sdc`, and mzd_top last. The mzd_top part was run again alone on
-the current RTL (`make synth SYNTH_PARTS=mzd_top`), and its sum line in the
-table adds it to the engine parts of the earlier calls. The parts read
+the current RTL (`make synth SYNTH_PARTS=mzd_top`) in a new folder, and the
+sum line of the table adds it by hand to the engine parts of the earlier
+calls. The parts read
 different commits of `rtl/` (the column rtl of `total.rpt`). Since the engine
 parts ran, only units of the top part (mzd_prep, mzd_sched, mzd_csr, mzd_llr,
 mzd_top) and one package constant that only they use changed, apart from
