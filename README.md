@@ -175,28 +175,25 @@ assertion.
 
 The table gives the time of each stage of `.ci/run` on a clean clone with an
 empty HOME, limited with `taskset` to two cores (0 and 1, so that `nproc`
-reports 2) or to six (2 to 7), as printed by `.ci/run`. The column before the
-changes is of the commit before them, its stages run one by one with `make`
-on two cores while other builds used the other six, except its elab, which
-ran on the shared cores. The column after them is of the commit that made
-them, before the LDPC decoder's later tests, proofs and mutants. The last two
-columns are of the same commit of the final tree, run side by side, each on
-its own cores with nothing else on the machine. Eight cores were not measured
-alone.
+reports 2) or to six (2 to 7), as printed by `.ci/run`. The columns of this
+tree are of the last commit of `rtl/` and `dv/`. The six-core run shared the
+machine with a layout on the other two cores, and the two-core run with a
+synthesis on the other six for its first quarter hour. The columns of the
+previous tree are of the runs before the LDPC E range and the detector
+corrections that this tree carries, run side by side with nothing else on
+the machine. Eight cores were not measured alone.
 
-| Stage | Before, 2 cores | After, 2 cores | Final, 2 cores | Final, 6 cores |
+| Stage | This tree, 2 cores | This tree, 6 cores | Previous tree, 2 cores | Previous tree, 6 cores |
 |---|---|---|---|---|
-| `make lint` | 208 s in an earlier run | 61 s | 56 s | 38 s |
-| `make test COVERAGE=1` | 2,141 s | 1,373 s, 40 passed and the known failure | 2,072 s, 43 passed and the known failure | 915 s, the same |
-| `make elab` | stopped in its check pass after 22 min (2,120 s on six cores in an earlier run) | 257 s, beside the tests | 266 s, beside the tests | 163 s, beside the tests |
-| `make coverage` | 3 s in an earlier run | 1 s | 1 s | 2 s |
-| `make formal` | 180 s, 25 of 25 | 206 s, 25 of 25 | 355 s, 35 of 35 | 216 s, 35 of 35 |
-| `make mutants` | 592 s, 49 killed | 471 s, 49 killed | 517 s, 61 killed, 1 equivalent, 1 waived | 286 s, 61 killed, 1 equivalent, 1 waived |
-| Whole run | over 115 min in an earlier run, stopped | 2,112 s (35 min) | 3,001 s (50 min) | 1,457 s (24 min) |
+| `make lint` | 60 s | 45 s | 56 s | 38 s |
+| `make test COVERAGE=1` | 2,579 s, 49 passed and 2 known failures | 1,175 s, the same | 2,072 s, 43 passed and the known failure | 915 s, the same |
+| `make elab` | 253 s, beside the tests | 178 s, beside the tests | 266 s, beside the tests | 163 s, beside the tests |
+| `make coverage` | 1 s | 1 s | 1 s | 2 s |
+| `make formal` | 457 s, 35 of 35 | 204 s, 35 of 35 | 355 s, 35 of 35 | 216 s, 35 of 35 |
+| `make mutants` | 705 s, 61 killed, 1 equivalent, 1 waived | 354 s, the same | 517 s, the same | 286 s, the same |
+| Whole run | 3,802 s (63 min) | 1,779 s (30 min) | 3,001 s (50 min) | 1,457 s (24 min) |
 
-The changes keep every test case, measurement, proof and mutant, and every
-test log of the run after them matches the run before apart from build lines
-and times, as do the coverage figures. The check pass of Yosys copies a
+The check pass of Yosys copies a
 cell's whole port for every bit edge, so the detector's buffers and
 multiplexers of up to 92,274 bits kept it busy for over half an hour.
 `make elab` now cuts them into slices of 64 bits (`syn/elab_slice.v`) before
@@ -211,13 +208,11 @@ object from that cache, and the top-level tests start as soon as their build
 ends. The copy of a killed mutant is removed after its run, because the
 copies of the whole table would take about 13 GB.
 
-In the final two-core run the LDPC decoder's tests took 2,230 s of the
-4,144 s of job time in the tally (`unit:ldpc_accuracy` 509 s,
-`system:loop` 587 s, `unit:ldpc_random` 397 s, `unit:ldpc_core` 274 s,
-`unit:ldpc_decode` 234 s, `unit:ldpc_top` 167 s, the rest under a minute).
-In the six-core run they took 1,541 s of job time, about 9 minutes of the
-test stage with its three jobs, and the decoder's ten proofs and 30 mutants
-add about 2 and 3 minutes.
+In the two-core run of this tree the LDPC decoder's tests took 2,339 s of
+the 5,124 s of job time in the tally (`system:loop` 630 s,
+`unit:ldpc_accuracy` 473 s, `unit:ldpc_random` 353 s, `unit:ldpc_top` 302 s,
+`unit:ldpc_core` 268 s, `unit:ldpc_decode` 242 s, the rest under a minute).
+In the six-core run they took 1,573 s of 3,464 s of job time.
 
 ## Synthesis
 
@@ -882,7 +877,7 @@ figure.
 | The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,544,403 cells, worst slack 490.0 ps before placement. Closed at both corners on the current RTL and SDC: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
 | The worked example of the reference document reproduced from its printed H and y | The printed MMSE outputs and the order 3, 1, 2, 4 are reproduced only with two signs of the printed inputs inverted, and `unit:order/run-printed` fails | `make test-unit-order` |
 | Gate-level simulation of the released RTL | Not run on the 1.0 RTL. The last netlist of the `1_4_4_1` build, from earlier RTL, passed `smoke_qpsk_short` (28 records) | `make gatesim` |
-| `.ci/run` within half an hour | 53 min 24 s, all stages passed, with a layout run on the same machine for about 30 minutes of it | `.ci/run` |
+| `.ci/run` within half an hour | 1,779 s (29 min 39 s) on six cores and 3,802 s (63 min) on two, all stages passed | `.ci/run` |
 
 ## Known Issues
 
@@ -921,7 +916,7 @@ yet built or a weakness that a test or a reading found.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
-- `.ci/run` took 50 min on two cores and 24 min on six (see Continuous Integration Time), within the 100 minutes aimed at for two cores. Eight cores were not measured alone, so the half hour aimed at there is shown only by the six-core run. The LDPC decoder's share of the six-core run is about 14 minutes (9 of tests, about 2 of proofs and 3 of mutants), above the 10 minutes aimed at, most of it in `unit:ldpc_accuracy`, `system:loop` and `unit:ldpc_random`.
+- `.ci/run` took 63 min on two cores and 30 min on six (see Continuous Integration Time), within the 100 minutes aimed at for two cores. Eight cores were not measured alone, so the half hour aimed at there is shown only by the six-core run, which took 29 min 39 s. The LDPC decoder's tests took 1,573 s of job time in the six-core run, about 9 minutes of the test stage with its three jobs, and with its proofs and mutants its share is above the 10 minutes aimed at. Most of it is `system:loop`, `unit:ldpc_accuracy` and `unit:ldpc_random`.
 - No test sends whole packets against the credit count of mzd_ingress while the ring fills. `sched_job_size` of `make test-unit-sched` takes the input stall flag from its own model, and the ingress and top-level sources send beats on credit, so the ingress stall flag of a nearly full ring is checked only with no room left (review R2).
 - No run measures the block's rate at K = 32 with 256-QAM. `make test-unit-tree` (`rate_k32_256qam`) checks the tree interval of 32 cycles per vector for that case, taking its limit from the RTL's own interval function, and the corner test of K = 32 runs 64-QAM only (review R12).
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
