@@ -996,8 +996,11 @@
     int worst[4];
     int worst_head[4];
     int outside[4];
+    int first_outside[4];
     int last_outside[4];
     int settled[4];
+    int failing_head;
+    int failing_count[4];
     int target[4];
     int limit[4];
     int seen;
@@ -1005,6 +1008,7 @@
     int first;
     seen = 0;
     first = -1;
+    failing_head = -1;
     fair_first = from;
     for (int c = 0; c < 4; c++) fair_outside[c] = 0;
     for (int i = from; i < rec_log_cycle.size() && rec_log_cycle[i] <= end_cycle; i++) begin
@@ -1030,12 +1034,16 @@
       worst[c] = count[c];
       worst_head[c] = 0;
       outside[c] = 0;
+      first_outside[c] = -1;
       last_outside[c] = -1;
       if (count[c] > target[c] + limit[c] || count[c] < target[c] - limit[c]) begin
         outside[c] = 1;
+        first_outside[c] = 0;
         last_outside[c] = 0;
+        failing_head = 0;
       end
     end
+    if (failing_head == 0) failing_count = count;
     for (int c = 0; c < 4; c++) settled[c] = target[c];
     for (int head = 0; head + 1 < windows; head++) begin
       if (cells[head] < 4) count[cells[head]]--;
@@ -1048,8 +1056,13 @@
           worst_head[c] = head + 1;
         end
         if (now > limit[c]) begin
+          if (outside[c] == 0) first_outside[c] = head + 1;
           outside[c]++;
           last_outside[c] = head + 1;
+          if (failing_head < 0) begin
+            failing_head = head + 1;
+            failing_count = count;
+          end
         end
         if (head + 1 >= FairSkip &&
             now > ((settled[c] > target[c]) ? settled[c] - target[c] : target[c] - settled[c])) begin
@@ -1061,6 +1074,11 @@
     // start-up excluded, for diagnosis only
     $display("%s: windows from record %0d on, worst counts %0d %0d %0d %0d", label, FairSkip, settled[0],
              settled[1], settled[2], settled[3]);
+    if (failing_head >= 0) begin
+      $display("%s: first window outside the limit from record %0d (cycle %0d), counts %0d %0d %0d %0d",
+               label, failing_head, rec_log_cycle[first+failing_head], failing_count[0], failing_count[1],
+               failing_count[2], failing_count[3]);
+    end
 
     for (int c = 0; c < 4; c++) begin
       real deviation;
@@ -1072,7 +1090,8 @@
       $display("%s: cell %0d worst window from record %0d (cycles %0d to %0d), %0d windows outside%s",
                label, c, worst_head[c], rec_log_cycle[first+worst_head[c]],
                rec_log_cycle[first+worst_head[c]+FairWindow-1], outside[c],
-               (outside[c] != 0) ? $sformatf(", the last from record %0d", last_outside[c]) : "");
+               (outside[c] != 0) ? $sformatf(", the first from record %0d, the last from record %0d",
+                                             first_outside[c], last_outside[c]) : "");
       fair_worst_head[c] = worst_head[c];
       fair_outside[c] = outside[c];
       if (worst[c] > target[c] + limit[c] || worst[c] < target[c] - limit[c]) begin
