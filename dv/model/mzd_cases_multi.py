@@ -29,6 +29,8 @@ SEEDS = {
     "prep_bound_cell": 4014,
     "fairness_paced_tile32": 4015,
     "fairness_paced_tile33": 4015,
+    "fairness_paced_tile16": 4016,
+    "fairness_paced_mixed": 4017,
 }
 
 FLAG_PRIORS = 1
@@ -40,6 +42,9 @@ CHAIN_DRAW_LIMIT = 2000
 
 # tiles in the short-tile file of prep_bound_cell, replayed while the others run
 PREP_BOUND_TILES = 32
+
+# tiles per cell in the two parts of fairness_paced_mixed
+PACED_MIXED_TILES = [[48, 20, 100, 24], [8, 40, 57, 200]]
 
 # SNR per bits per axis, high enough that most draws clear the margins
 SNR_DB = {1: 6.0, 2: 14.0, 3: 20.0, 4: 30.0}
@@ -394,6 +399,27 @@ def fairness_paced(rng):
                                  "256 (phase 0), 32 (phase 1) and 33 vectors (phase 2)"]
 
 
+def fairness_paced_tile16(rng):
+    q64 = Config(2, 16, 0, 12)
+    short, _ = runners(rng, [0], [q64], [16] * 16, nr=8, pool_size=32)
+    return short, ["one file of 16 tiles of 16 vectors, replayed on every cell"]
+
+
+def fairness_paced_mixed(rng):
+    q64 = Config(2, 16, 0, 12)
+    phases = []
+    tag = 0x6000
+    for part, sizes in enumerate(PACED_MIXED_TILES):
+        for cell, size in enumerate(sizes):
+            count = max(1, 256 // size)
+            more, tag = runners(rng, [cell], [q64], [size] * count, nr=8, phase_id=part,
+                                tag=tag, pool_size=min(size, 32))
+            phases += more
+    notes = ["part %d: cells 0-3 on tiles of %s vectors" % (part, ", ".join(map(str, sizes)))
+             for part, sizes in enumerate(PACED_MIXED_TILES)]
+    return phases, notes
+
+
 def isolation_format(rng):
     cfg = Config(1, 16, 0, 12)
     phases, tag = runners(rng, [0, 1, 2, 3], [cfg] * 4, [256])
@@ -516,6 +542,8 @@ CASES = {
     "fairness_rate_window": fairness,
     "fairness_paced_tile32": fairness_paced,
     "fairness_paced_tile33": fairness_paced,
+    "fairness_paced_tile16": fairness_paced_tile16,
+    "fairness_paced_mixed": fairness_paced_mixed,
     "weight_change": fairness,
     "start_latency": start_latency,
     "isolation_format": isolation_format,

@@ -1213,7 +1213,7 @@
   endtask
 
   // ===========================================================================
-  // fairness_paced_tile32, fairness_paced_tile33
+  // fairness_paced_tile32, _tile33, _tile16 and _mixed
   // ===========================================================================
 
   // sender slots in proportion to weight
@@ -1224,6 +1224,12 @@
 
   localparam int PacedSeedsTile32[4] = '{1, 2, 3, 4};
   localparam int PacedSeedsTile33[3] = '{1, 2, 3};
+
+  // Tiles of 16 and the mixed sizes take four windows of 8,192 vectors per seed,
+  // so that over three are measured after start-up and the rings' contents.
+  localparam int PacedLongTiles[4] = '{64, 32, 16, 16};
+  localparam int PacedSeedsTile16[3] = '{1, 2, 3};
+  localparam int PacedSeedsMixed[2][2] = '{'{1, 2}, '{3, 4}};
 
   // bursts of one cell's records end at a gap of three vector times
   localparam longint unsigned BurstGap = 24;
@@ -1334,7 +1340,7 @@
 
   // Each seed starts from a block reset. Every cell is programmed before the
   // first enable, and the sender runs from the first enable on.
-  task automatic paced_run(input phase_t p[4], input int seed, input string label);
+  task automatic paced_run(input phase_t p[4], input int tiles[4], input int seed, input string label);
     int repeats[4];
     int gap_pct;
     int slot;
@@ -1362,7 +1368,7 @@
 
     // rings, weights and input
     for (int c = 0; c < 4; c++) begin
-      repeats[c] = (PacedTiles[c] * 256 + p[c].records - 1) / p[c].records;
+      repeats[c] = (tiles[c] * 256 + p[c].records - 1) / p[c].records;
       program_cell(c, p[c], FairWeight[c], FairBase[c], FairRing[c], FairBase[c], FairRing[c]);
       load_dcredit(c, 4096);
       u_sink.auto_return[c] = 1'b1;
@@ -1415,11 +1421,44 @@
     if (odd_tiles) begin
       p[3] = find_phase(3, 2);
       foreach (PacedSeedsTile33[i]) begin
-        paced_run(p, PacedSeedsTile33[i], $sformatf("paced_tile33_seed%0d", PacedSeedsTile33[i]));
+        paced_run(p, PacedTiles, PacedSeedsTile33[i], $sformatf("paced_tile33_seed%0d", PacedSeedsTile33[i]));
       end
     end else begin
       foreach (PacedSeedsTile32[i]) begin
-        paced_run(p, PacedSeedsTile32[i], $sformatf("paced_tile32_seed%0d", PacedSeedsTile32[i]));
+        paced_run(p, PacedTiles, PacedSeedsTile32[i], $sformatf("paced_tile32_seed%0d", PacedSeedsTile32[i]));
+      end
+    end
+  endtask
+
+  // Tiles of 16 on every cell. Prep takes about 112 cycles per tile at Nr 8, so
+  // it supplies about 0.14 vectors per cycle against the 0.25 of two engines and
+  // sets the pace of the whole run.
+  task automatic test_fairness_paced_tile16();
+    phase_t p[4];
+    read_phases();
+    quiet_streams();
+    for (int c = 0; c < 4; c++) p[c] = find_phase(0, 0);
+    foreach (PacedSeedsTile16[i]) begin
+      paced_run(p, PacedLongTiles, PacedSeedsTile16[i],
+                $sformatf("paced_tile16_seed%0d", PacedSeedsTile16[i]));
+    end
+  endtask
+
+  // Tiles of 48, 20, 100 and 24 vectors on cells 0-3 (phase 0), then of 8, 40,
+  // 57 and 200 (phase 1). At about 112 cycles per tile and the weighted shares,
+  // prep needs 3.3 cycles per vector in the first part, under the 4 of two
+  // engines, but 5.6 and 4.7 for the vectors of cells 1 and 3, so prep-bound and
+  // engine-bound turns alternate. The second part needs 8 cycles per vector and
+  // is prep-bound throughout, with cell 0 taking seven eighths of prep's time.
+  task automatic test_fairness_paced_mixed();
+    phase_t p[4];
+    read_phases();
+    quiet_streams();
+    for (int part = 0; part < 2; part++) begin
+      for (int c = 0; c < 4; c++) p[c] = find_phase(c, part);
+      for (int i = 0; i < $size(PacedSeedsMixed, 2); i++) begin
+        paced_run(p, PacedLongTiles, PacedSeedsMixed[part][i],
+                  $sformatf("paced_mixed%0d_seed%0d", part, PacedSeedsMixed[part][i]));
       end
     end
   endtask
@@ -1704,6 +1743,8 @@
     case (name)
       "fairness", "fairness_rate_window": return 1_500_000;
       "fairness_paced_tile32", "fairness_paced_tile33": return 1_000_000;
+      "fairness_paced_tile16": return 1_500_000;
+      "fairness_paced_mixed": return 2_000_000;
       "throughput_64qam", "throughput_k32", "start_latency", "isolation_stall": return 600_000;
       "prep_bound_cell": return 1_000_000;
       default: return 400_000;
@@ -1714,8 +1755,8 @@
     case (name)
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
       "reset_midtraffic", "throughput_64qam", "throughput_k32", "fairness", "fairness_rate_window",
-      "fairness_paced_tile32", "fairness_paced_tile33", "start_latency", "weight_change",
-      "prep_bound_cell":
+      "fairness_paced_tile32", "fairness_paced_tile33", "fairness_paced_tile16", "fairness_paced_mixed",
+      "start_latency", "weight_change", "prep_bound_cell":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -1735,6 +1776,8 @@
       "fairness_rate_window": test_fairness(1'b1);
       "fairness_paced_tile32": test_fairness_paced(1'b0);
       "fairness_paced_tile33": test_fairness_paced(1'b1);
+      "fairness_paced_tile16": test_fairness_paced_tile16();
+      "fairness_paced_mixed": test_fairness_paced_mixed();
       "weight_change": test_weight_change();
       "start_latency": test_start_latency();
       "prep_bound_cell": test_prep_bound_cell();
