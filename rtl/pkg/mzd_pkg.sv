@@ -68,7 +68,7 @@ package mzd_pkg;
 
   localparam int unsigned CtxSlots = 4;
   localparam int unsigned CtxSlotW = 2;
-  localparam int unsigned PrepWantW = 3;
+  localparam int unsigned PrepWantW = 9;
   localparam int unsigned CtxWords = 32;
   localparam int unsigned CtxWordIdxW = 5;
   localparam int unsigned CtxWordW = 256;

@@ -17,6 +17,9 @@ module mzd_prep
     input  logic           [   NumCells-1:0][PrepWantW-1:0] want_i,
     output logic                                            slot_take_valid_o,
     output logic           [      CellW-1:0]                slot_take_cell_o,
+    output logic                                            slot_count_valid_o,
+    output logic           [      CellW-1:0]                slot_count_cell_o,
+    output logic           [   TileVecW-1:0]                slot_count_o,
     // header read
     output logic                                            hdr_req_valid_o,
     output logic           [      CellW-1:0]                hdr_req_cell_o,
@@ -87,14 +90,18 @@ module mzd_prep
   logic [PrepWantW-1:0] pick_want_q;
   logic take;
   logic visit_end;
+  logic header_beat;
+  logic [TileVecW-1:0] header_count;
   logic [HoldDelay-1:0] release_q;
   logic [CellW-1:0] release_cell_q[HoldDelay];
 
   assign eligible = hdr_avail_i & slot_free_i & ~hold_q & ~take_mask;
 
-  // A visit takes the tiles the cell wants at its start, which cover the rest
-  // of its DWRR grant, then the next cell in cell order that wants tiles. The
-  // contexts are then filled grant by grant in the order of the turns.
+  // A visit takes tiles until their vectors cover what the cell wanted at its
+  // start, the rest of its DWRR grant, then moves to the next cell in cell
+  // order that wants vectors. A visit whose cell no longer wants vectors ends,
+  // so the scheduler can move prep to a grant that comes first. The contexts
+  // are then filled grant by grant in the order of the turns.
   always_comb begin
     logic [CellIdxW:0] next;
     next       = '0;
@@ -102,7 +109,7 @@ module mzd_prep
     pick_new   = 1'b0;
     pick       = visit_cell_q;
     pick_want  = '0;
-    if (eligible[visit_cell_q] && visit_left_q != '0) begin
+    if (eligible[visit_cell_q] && visit_left_q != '0 && want_i[visit_cell_q] != '0) begin
       pick_valid = 1'b1;
     end else begin
       for (int step = 1; step <= int'(NumCells); step++) begin
@@ -135,9 +142,14 @@ module mzd_prep
       pick_want_q  <= pick_want;
       if (take) begin
         visit_cell_q <= pick_q;
-        visit_left_q <= (pick_new_q ? pick_want_q : visit_left_q) - 1'b1;
+        if (pick_new_q) begin
+          visit_left_q <= pick_want_q;
+        end
       end else if (visit_end) begin
         visit_left_q <= '0;
+      end else if (header_beat && front_cell_q == CellW'(visit_cell_q)) begin
+        visit_left_q <= (visit_left_q > PrepWantW'(header_count)) ?
+            visit_left_q - PrepWantW'(header_count) : '0;
       end
     end
   end
@@ -155,7 +167,6 @@ module mzd_prep
   logic [RecipW-1:0] inv_sigma2_q;
   logic [RecipW-1:0] inv_sigma_q;
   logic beat_take;
-  logic header_beat;
   logic gram_start;
   logic gram_busy;
   logic gram_done;
@@ -174,6 +185,7 @@ module mzd_prep
   assign visit_end = (front_q == StIdle) && !take && !eligible[visit_cell_q];
   assign beat_take = (front_q == StReceive) && hdr_beat_valid_i;
   assign header_beat = beat_take && (beat_idx_q == '0);
+  assign header_count = TileVecW'(hdr_beat_data_i[31:16]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,6 +246,9 @@ module mzd_prep
 
   assign slot_take_valid_o = take;
   assign slot_take_cell_o = CellW'(pick_q);
+  assign slot_count_valid_o = header_beat;
+  assign slot_count_cell_o = front_cell_q;
+  assign slot_count_o = header_count;
   assign hdr_req_valid_o = (front_q == StRequest);
   assign hdr_req_cell_o = front_cell_q;
   assign hdr_beat_ready_o = (front_q == StReceive);
@@ -268,7 +283,7 @@ module mzd_prep
     if (header_beat) begin
       front_hdr_q.nt_m1       <= NtW'(hdr_beat_data_i[7:0] - 8'd1);
       front_hdr_q.nr_m1       <= NrW'(hdr_beat_data_i[15:8] - 8'd1);
-      front_hdr_q.count       <= TileVecW'(hdr_beat_data_i[31:16]);
+      front_hdr_q.count       <= header_count;
       front_hdr_q.priors      <= hdr_beat_data_i[32];
       front_hdr_q.reuse_order <= hdr_beat_data_i[33];
       front_hdr_q.prior_beats <= hdr_beat_data_i[41:40];

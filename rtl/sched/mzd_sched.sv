@@ -40,6 +40,9 @@ module mzd_sched
     output logic            [   NumCells-1:0]                slot_free_o,
     input  logic                                             slot_take_valid_i,
     input  logic            [      CellW-1:0]                slot_take_cell_i,
+    input  logic                                             slot_count_valid_i,
+    input  logic            [      CellW-1:0]                slot_count_cell_i,
+    input  logic            [   TileVecW-1:0]                slot_count_i,
     input  logic                                             ctx_wr_valid_i,
     input  logic            [      CellW-1:0]                ctx_wr_cell_i,
     input  logic            [CtxWordIdxW-1:0]                ctx_wr_word_i,
@@ -162,9 +165,11 @@ module mzd_sched
   logic           [  NumCells-1:0]                cur_ready;
   logic           [  NumCells-1:0][ CtxSlotW-1:0] cur_slot;
   mzd_tile_meta_t [  NumCells-1:0]                cur_meta;
-  logic           [  NumCells-1:0][   CtxSlotW:0] tiles_held;
   logic           [  NumCells-1:0][   CtxSlotW:0] tiles_ready;
   logic           [  NumCells-1:0][ReadyVecW-1:0] vectors_ready;
+  logic           [  NumCells-1:0][   CtxSlotW:0] tiles_reserved;
+  logic           [  NumCells-1:0][ReadyVecW-1:0] vectors_reserved;
+  logic           [  NumCells-1:0]                count_pending;
   logic           [  NumCells-1:0][ CtxSlots-1:0] slot_live;
 
   logic                                           dispatch_valid;
@@ -193,6 +198,9 @@ module mzd_sched
       .slot_free_o       (slot_free_o),
       .slot_take_valid_i (slot_take_valid_i),
       .slot_take_cell_i  (slot_take_cell_i),
+      .slot_count_valid_i(slot_count_valid_i),
+      .slot_count_cell_i (slot_count_cell_i),
+      .slot_count_i      (slot_count_i),
       .ctx_done_valid_i  (ctx_done_valid_i),
       .ctx_done_cell_i   (ctx_done_cell_i),
       .ctx_done_meta_i   (ctx_done_meta_i),
@@ -208,9 +216,11 @@ module mzd_sched
       .stream_end_cell_i (stream_end_cell),
       .stream_end_slot_i (stream_end_slot),
       .slot_live_o       (slot_live),
-      .tiles_held_o      (tiles_held),
       .tiles_ready_o     (tiles_ready),
-      .vectors_ready_o   (vectors_ready)
+      .vectors_ready_o   (vectors_ready),
+      .tiles_reserved_o  (tiles_reserved),
+      .vectors_reserved_o(vectors_reserved),
+      .count_pending_o   (count_pending)
   );
 
   // ===========================================================================
@@ -258,9 +268,11 @@ module mzd_sched
       .accept_cell_o     (accept_cell),
       .accept_slot_o     (accept_slot),
       .slot_free_i       (slot_free_o),
-      .tiles_held_i      (tiles_held),
       .tiles_ready_i     (tiles_ready),
       .vectors_ready_i   (vectors_ready),
+      .tiles_reserved_i  (tiles_reserved),
+      .vectors_reserved_i(vectors_reserved),
+      .count_pending_i   (count_pending),
       .prep_want_o       (prep_want_o)
   );
 

@@ -56,9 +56,11 @@ module mzd_sched_dwrr
     output logic            [  CtxSlotW-1:0]                accept_slot_o,
     // context slots and tiles wanted from prep
     input  logic            [  NumCells-1:0]                slot_free_i,
-    input  logic            [  NumCells-1:0][   CtxSlotW:0] tiles_held_i,
     input  logic            [  NumCells-1:0][   CtxSlotW:0] tiles_ready_i,
     input  logic            [  NumCells-1:0][ReadyVecW-1:0] vectors_ready_i,
+    input  logic            [  NumCells-1:0][   CtxSlotW:0] tiles_reserved_i,
+    input  logic            [  NumCells-1:0][ReadyVecW-1:0] vectors_reserved_i,
+    input  logic            [  NumCells-1:0]                count_pending_i,
     output logic            [  NumCells-1:0][PrepWantW-1:0] prep_want_o
 );
 
@@ -88,6 +90,7 @@ module mzd_sched_dwrr
 
   turn_state_e                                      turn_state_q;
   logic           [    CellIdxW-1:0]                turn_cell_q;
+  logic                                             turn_held_q;
 
   // per-cell accounting
   logic           [    NumCells-1:0][ DeficitW-1:0] deficit_q;
@@ -108,6 +111,7 @@ module mzd_sched_dwrr
   // verilator lint_on UNUSEDSIGNAL
   logic           [    CtxSlotW-1:0]                load_slot_q;
   logic                                             load_ready_q;
+  logic                                             load_reserved_q;
   logic           [   VecCountW-1:0]                load_present_q;
   logic           [    TileVecW-1:0]                load_index_q;
   logic           [    DeficitW-1:0]                load_deficit_q;
@@ -148,20 +152,28 @@ module mzd_sched_dwrr
 
   logic           [    NumCells-1:0][ DeficitW-1:0] start_deficit;
   logic           [    NumCells-1:0][VecCountW-1:0] present;
-  logic           [    NumCells-1:0][   CtxSlotW:0] reserved;
   logic           [    NumCells-1:0]                covered;
   logic           [    NumCells-1:0]                drained;
   logic           [    NumCells-1:0]                slots_full;
   logic           [    NumCells-1:0]                candidate;
+  logic           [    NumCells-1:0]                resume;
   logic                                             candidate_valid;
   logic           [    CellIdxW-1:0]                candidate_pick;
+  logic                                             resume_valid;
+  logic           [    CellIdxW-1:0]                resume_pick;
+  logic                                             resume_turn;
+  logic                                             turn_go;
+  logic                                             engine_found;
   logic           [    NumCells-1:0]                unused_candidate_grant;
+  logic           [    NumCells-1:0]                unused_resume_grant;
 
+  // A turn starts only when its ready contexts and the tiles in prep hold its
+  // deficit, or when prep can add nothing to it, so the turns of other cells
+  // do not move into the middle of it while prep has not yet taken its tiles.
   // A turn cut short by a context in prep is completed by the deficit it kept,
-  // with no new grant. A turn starts only when its ready and reserved contexts
-  // hold its deficit, or when prep can add nothing to it, so the turns of other
-  // cells do not move into the middle of it while prep has not yet taken its
-  // tiles. A reserved slot counts as one quantum.
+  // with no new grant. It resumes ahead of the round once its ready contexts
+  // hold that deficit or fill all four slots, so the grant is not pushed into
+  // the next round.
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
       logic [ DeficitW:0] grant;
@@ -180,29 +192,50 @@ module mzd_sched_dwrr
 
       // contexts against the turn
       present[c] = vec_count_q[c] - dispatched_q[c];
-      reserved[c] = tiles_held_i[c] - tiles_ready_i[c];
-      held_vectors = (ReadyVecW + 1)'(ready_q[c]) + (ReadyVecW + 1)'({reserved[c], QuantumW'(0)});
-      covered[c] = held_vectors >= (ReadyVecW + 1)'(start_deficit[c]);
-      drained[c] = present[c] <= VecCountW'(ready_q[c]) && reserved[c] == '0;
+      held_vectors = (ReadyVecW + 1)'(ready_q[c]) + (ReadyVecW + 1)'(vectors_reserved_i[c]);
+      covered[c] = cur_ready_i[c] && !count_pending_i[c]
+                && held_vectors >= (ReadyVecW + 1)'(start_deficit[c]);
+      drained[c] = present[c] <= VecCountW'(ready_q[c]) && tiles_reserved_i[c] == '0;
       slots_full[c] = tiles_ready_i[c] == (CtxSlotW + 1)'(CtxSlots);
 
       candidate[c] = cell_state_i[c] == CellActive && present[c] != '0
                   && (covered[c] || drained[c] || slots_full[c]);
+      resume[c] = candidate[c] && cur_ready_i[c] && cut_q[c] && deficit_q[c] != '0
+               && (ready_q[c] >= ReadyVecW'(deficit_q[c]) || slots_full[c]);
     end
   end
 
-  // the arbiter keeps its own copy of turn_cell_q, taken in TurnIdle
+  // The round pointer moves on ordinary turns only, so a resumed turn keeps
+  // the order of the round. Both arbiters keep their own copy of turn_cell_q.
   mzd_rr_arb #(
       .Width(NumCells)
   ) u_turn_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (candidate),
-      .advance_i(turn_state_q == TurnIdle),
+      .advance_i(turn_go && !resume_valid),
       .valid_o  (candidate_valid),
       .grant_o  (unused_candidate_grant),
       .index_o  (candidate_pick)
   );
+
+  mzd_rr_arb #(
+      .Width(NumCells)
+  ) u_resume_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (resume),
+      .advance_i(turn_go),
+      .valid_o  (resume_valid),
+      .grant_o  (unused_resume_grant),
+      .index_o  (resume_pick)
+  );
+
+  assign resume_turn = resume_valid;
+
+  // The next turn is chosen only once an engine can take a job, so a cell
+  // whose context becomes ready while the engines are full is not passed over.
+  assign turn_go = turn_state_q == TurnIdle && engine_found;
 
 
   // ===========================================================================
@@ -318,12 +351,19 @@ module mzd_sched_dwrr
     rd_next.beats = job_rd;
   end
 
+  // A turn that started with its deficit in ready contexts and tiles in prep
+  // waits for a tile that prep has taken. Prep finishes its tiles in order, so
+  // the wait is bounded by two tiles of prep. Any other turn ends at a context
+  // that is not ready.
+  logic prep_wait;
+
+  assign prep_wait = turn_held_q && !load_ready_q && load_reserved_q && !present_zero_q;
+
   // ===========================================================================
   // Engine choice and issue
   // ===========================================================================
 
   logic [NumEngines-1:0] engine_ok;
-  logic                  engine_found;
   logic [EngineIdxW-1:0] engine_pick;
   logic                  turn_active;
   logic                  commit;
@@ -377,13 +417,19 @@ module mzd_sched_dwrr
     if (!rst_ni) begin
       turn_state_q   <= TurnIdle;
       turn_cell_q    <= CellIdxW'(NumCells - 1);
+      turn_held_q    <= 1'b0;
       issue_engine_q <= '0;
       job_pend_q     <= 1'b0;
       rd_pend_q      <= 1'b0;
     end else begin
       unique case (turn_state_q)
         TurnIdle: begin
-          if (candidate_valid) begin
+          if (!turn_go) begin
+            turn_state_q <= TurnIdle;
+          end else if (resume_turn) begin
+            turn_cell_q  <= resume_pick;
+            turn_state_q <= TurnStart;
+          end else if (candidate_valid) begin
             turn_cell_q  <= candidate_pick;
             turn_state_q <= TurnStart;
           end
@@ -391,12 +437,23 @@ module mzd_sched_dwrr
         // A turn whose cell leaves ACTIVE for even one cycle is dropped before
         // commit. A flush can complete and the cell be enabled again while a
         // job is in load, size or check, and that job belongs to the old epoch.
-        TurnStart: turn_state_q <= turn_active ? JobLoad : TurnIdle;
-        JobLoad:   turn_state_q <= turn_active ? JobSize : TurnIdle;
-        JobSize:   turn_state_q <= turn_active ? JobCheck : TurnIdle;
+        TurnStart: begin
+          turn_state_q <= turn_active ? JobLoad : TurnIdle;
+          turn_held_q  <= covered[turn_cell_q];
+        end
+        JobLoad: turn_state_q <= turn_active ? JobSize : TurnIdle;
+        JobSize: turn_state_q <= turn_active ? JobCheck : TurnIdle;
         // A job that cannot be issued ends the turn, also when its context is
         // still in prep, so that the next candidate is served at once.
-        JobCheck:  turn_state_q <= eligible ? JobSelect : TurnIdle;
+        JobCheck: begin
+          if (eligible) begin
+            turn_state_q <= JobSelect;
+          end else if (prep_wait && turn_active) begin
+            turn_state_q <= JobLoad;
+          end else begin
+            turn_state_q <= TurnIdle;
+          end
+        end
         JobSelect: begin
           if (!turn_active) begin
             turn_state_q <= TurnIdle;
@@ -418,7 +475,7 @@ module mzd_sched_dwrr
             turn_state_q <= JobLoad;
           end
         end
-        default:   turn_state_q <= TurnIdle;
+        default: turn_state_q <= TurnIdle;
       endcase
     end
   end
@@ -433,6 +490,7 @@ module mzd_sched_dwrr
       load_meta_q       <= '0;
       load_slot_q       <= '0;
       load_ready_q      <= 1'b0;
+      load_reserved_q   <= 1'b0;
       load_present_q    <= '0;
       load_index_q      <= '0;
       load_deficit_q    <= '0;
@@ -456,6 +514,7 @@ module mzd_sched_dwrr
         load_meta_q       <= cur_meta_i[turn_cell_q];
         load_slot_q       <= cur_slot_i[turn_cell_q];
         load_ready_q      <= cur_ready_i[turn_cell_q];
+        load_reserved_q   <= tiles_reserved_i[turn_cell_q] != '0;
         load_present_q    <= vec_count_q[turn_cell_q] - dispatched_q[turn_cell_q];
         load_index_q      <= next_index_q[turn_cell_q];
         load_deficit_q    <= deficit_q[turn_cell_q];
@@ -548,7 +607,7 @@ module mzd_sched_dwrr
             end else if (commit) begin
               deficit_q[c] <= deficit_q[c] - DeficitW'(size_q);
             end
-            if (turn_state_q == JobCheck && !load_ready_q && !present_zero_q
+            if (turn_state_q == JobCheck && !load_ready_q && !present_zero_q && !prep_wait
                 && deficit_q[c] != '0) begin
               cut_q[c] <= 1'b1;
             end
@@ -575,10 +634,9 @@ module mzd_sched_dwrr
   // Tiles wanted from prep
   // ===========================================================================
 
-  // A cell wants the tiles that its current grant needs beyond its ready
-  // contexts and reserved slots, and once those are held, the tiles of its
-  // next grant. A reserved slot counts as one quantum because its tile count
-  // is known only when prep finishes it.
+  // A cell wants the vectors that its current grant needs beyond its ready
+  // contexts and the tiles in prep, and once those are held, the vectors of
+  // its next grant.
   localparam int unsigned OwedW = ReadyVecW + 2;
 
   logic [NumCells-1:0][PrepWantW-1:0] want;
@@ -587,15 +645,11 @@ module mzd_sched_dwrr
 
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
-      logic signed [OwedW-1:0] missing;
-      logic signed [OwedW-1:0] missing_tiles;
       logic signed [OwedW-1:0] owed;
       logic signed [OwedW-1:0] next_grant;
 
-      missing = $signed(OwedW'(deficit_q[c]) - OwedW'(ready_now[c]) + OwedW'(QuantumVectors - 1));
-      missing_tiles = missing >>> QuantumW;
-      owed = missing_tiles - $signed(OwedW'(reserved[c]));
-      next_grant = owed + $signed(OwedW'(cell_cfg_i[c].weight));
+      owed = $signed(OwedW'(deficit_q[c]) - OwedW'(ready_now[c]) - OwedW'(vectors_reserved_i[c]));
+      next_grant = owed + $signed(OwedW'({cell_cfg_i[c].weight, QuantumW'(0)}));
       want_current[c] = owed > 0;
       if (owed > 0) begin
         want[c] = PrepWantW'(owed);
@@ -606,35 +660,56 @@ module mzd_sched_dwrr
       end
 
       // input beyond the held contexts, so a header prep can take
-      servable[c] = slot_free_i[c]
-          && present[c] > VecCountW'(ready_now[c]) + VecCountW'({reserved[c], QuantumW'(0)});
+      servable[c] = slot_free_i[c] && present[c] > VecCountW'(ready_now[c])
+          + VecCountW'(vectors_reserved_i[c]);
     end
   end
 
-  // The next grant of the turn cell is asked for only once no other cell wants
-  // tiles that prep can take now. Every other cell has its turn first, and
-  // prep visits cells in cell order, so it would otherwise fill the turn cell
-  // as soon as its slots free and leave the next cell short at its turn. A
-  // cell without input beyond its contexts holds nobody back, because its
-  // next header may not have arrived.
-  logic                               others_wait;
+  // The rest of a grant that has started comes first. A next grant is asked
+  // for in the order of the turns that will use it: a cell asks only while no
+  // cell that comes before it in the round, counted from the cell of the last
+  // ordinary turn, wants vectors that prep can take now. Prep visits cells in cell order, so it would otherwise fill the cells
+  // that follow its last visit and leave the next turns short. A cell without
+  // input beyond its contexts holds nobody back, because its next header may
+  // not have arrived.
+  logic [NumCells-1:0]                need;
+  logic [NumCells-1:0]                earlier_need;
+  logic [CellIdxW-1:0]                round_cell_q;
   logic [NumCells-1:0][PrepWantW-1:0] want_q;
 
+  logic                               current_wait;
+
   always_comb begin
-    others_wait = 1'b0;
+    current_wait = 1'b0;
     for (int unsigned c = 0; c < NumCells; c++) begin
-      if (CellIdxW'(c) != turn_cell_q && want[c] != '0 && servable[c]) begin
-        others_wait = 1'b1;
+      need[c] = want[c] != '0 && servable[c];
+      current_wait = current_wait | (want_current[c] && servable[c]);
+    end
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      int unsigned other;
+      earlier_need[c] = 1'b0;
+      other = (int'(round_cell_q) + 1) % NumCells;
+      while (other != c) begin
+        earlier_need[c] = earlier_need[c] | need[other];
+        other = (other + 1) % NumCells;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      want_q <= '0;
+      want_q       <= '0;
+      round_cell_q <= CellIdxW'(NumCells - 1);
     end else begin
+      if (turn_go && !resume_turn && candidate_valid) begin
+        round_cell_q <= candidate_pick;
+      end
       for (int unsigned c = 0; c < NumCells; c++) begin
-        want_q[c] <= (CellIdxW'(c) == turn_cell_q && !want_current[c] && others_wait) ? '0 : want[c];
+        if (!want_current[c] && (current_wait || earlier_need[c])) begin
+          want_q[c] <= '0;
+        end else begin
+          want_q[c] <= want[c];
+        end
       end
     end
   end
@@ -665,9 +740,15 @@ module mzd_sched_dwrr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit |-> RingSizeW'(rec_q) + out_used_q[turn_cell_q] <= load_cfg_q.out_size);
 
-  a_turn_never_waits :
+  a_turn_waits_for_prep_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      turn_state_q == JobCheck && !eligible |=> turn_state_q == TurnIdle);
+      turn_state_q == JobCheck && !eligible && !(prep_wait && turn_active)
+      |=> turn_state_q == TurnIdle);
+
+  a_wait_on_taken_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_state_q == JobCheck && !eligible && turn_state_q != TurnIdle && prep_wait
+      |-> turn_held_q && load_reserved_q && !load_ready_q);
 
   logic [DeficitW-1:0] turn_deficit;
   assign turn_deficit = deficit_q[turn_cell_q];

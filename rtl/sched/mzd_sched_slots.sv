@@ -19,6 +19,9 @@ module mzd_sched_slots
     output logic            [NumCells-1:0]                slot_free_o,
     input  logic                                          slot_take_valid_i,
     input  logic            [   CellW-1:0]                slot_take_cell_i,
+    input  logic                                          slot_count_valid_i,
+    input  logic            [   CellW-1:0]                slot_count_cell_i,
+    input  logic            [TileVecW-1:0]                slot_count_i,
     input  logic                                          ctx_done_valid_i,
     input  logic            [   CellW-1:0]                ctx_done_cell_i,
     input  mzd_tile_meta_t                                ctx_done_meta_i,
@@ -36,9 +39,11 @@ module mzd_sched_slots
     input  logic            [   CellW-1:0]                stream_end_cell_i,
     input  logic            [CtxSlotW-1:0]                stream_end_slot_i,
     output logic            [NumCells-1:0][ CtxSlots-1:0] slot_live_o,
-    output logic            [NumCells-1:0][   CtxSlotW:0] tiles_held_o,
     output logic            [NumCells-1:0][   CtxSlotW:0] tiles_ready_o,
-    output logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o
+    output logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o,
+    output logic            [NumCells-1:0][   CtxSlotW:0] tiles_reserved_o,
+    output logic            [NumCells-1:0][ReadyVecW-1:0] vectors_reserved_o,
+    output logic            [NumCells-1:0]                count_pending_o
 );
 
   typedef enum logic [1:0] {
@@ -61,19 +66,26 @@ module mzd_sched_slots
     logic [2:0]          vec_beats;
   } slot_meta_t;
 
-  slot_state_e    [NumCells-1:0][CtxSlots-1:0]                 state_q;
-  logic           [NumCells-1:0][CtxSlots-1:0][StreamCntW-1:0] streams_q;
-  logic           [NumCells-1:0][CtxSlots-1:0]                 last_q;
-  slot_meta_t     [NumCells-1:0][CtxSlots-1:0]                 meta_q;
-  logic           [NumCells-1:0][CtxSlotW-1:0]                 take_ptr_q;
-  logic           [NumCells-1:0][CtxSlotW-1:0]                 fill_ptr_q;
-  logic           [NumCells-1:0][CtxSlotW-1:0]                 cur_ptr_q;
+  slot_state_e [NumCells-1:0][CtxSlots-1:0]                 state_q;
+  logic        [NumCells-1:0][CtxSlots-1:0][StreamCntW-1:0] streams_q;
+  logic        [NumCells-1:0][CtxSlots-1:0]                 last_q;
+  slot_meta_t  [NumCells-1:0][CtxSlots-1:0]                 meta_q;
+  logic        [NumCells-1:0][CtxSlots-1:0][  TileVecW-1:0] count_q;
+  logic        [NumCells-1:0][CtxSlots-1:0]                 known_q;
+  logic        [NumCells-1:0][CtxSlotW-1:0]                 take_ptr_q;
+  logic        [NumCells-1:0][CtxSlotW-1:0]                 fill_ptr_q;
+  logic        [NumCells-1:0][CtxSlotW-1:0]                 cur_ptr_q;
 
-  slot_meta_t                                                  done_meta;
+  slot_meta_t                                               done_meta;
+  logic        [NumCells-1:0][CtxSlotW-1:0]                 newest_ptr;
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_newest
+    assign newest_ptr[c] = take_ptr_q[c] - 1'b1;
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   // sigma2 and the reciprocals are read by the engines from word 0
-  mzd_tile_meta_t                                              done_meta_full;
+  mzd_tile_meta_t done_meta_full;
   // verilator lint_on UNUSEDSIGNAL
 
   assign done_meta_full = ctx_done_meta_i;
@@ -163,6 +175,27 @@ module mzd_sched_slots
     end
   end
 
+  // The count of a reserved tile arrives with its header, a few cycles after
+  // the take, and always belongs to the cell's newest reservation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      known_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCells; c++) begin
+        if (cell_reset_i[c]) begin
+          known_q[c] <= '0;
+        end else if (slot_take_valid_i && slot_take_cell_i == CellW'(c) && slot_free_o[c]) begin
+          known_q[c][take_ptr_q[c]] <= 1'b0;
+        end else if (slot_count_valid_i && slot_count_cell_i == CellW'(c)
+                     && state_q[c][newest_ptr[c]] == SlotReserved) begin
+          count_q[c][newest_ptr[c]] <= slot_count_i;
+          known_q[c][newest_ptr[c]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Tile metas are reset because the dispatcher loads the meta of a slot that
   // is not yet ready and masks it, and a power-up X can survive such a mask in
   // the mapped netlist.
@@ -202,17 +235,25 @@ module mzd_sched_slots
       cur_meta_o[c].hdr_beats = meta_q[c][cur_ptr_q[c]].hdr_beats;
       cur_meta_o[c].vec_beats = meta_q[c][cur_ptr_q[c]].vec_beats;
 
-      // tiles with jobs still to issue
-      tiles_held_o[c] = '0;
+      // tiles with jobs still to issue, and tiles in prep
       tiles_ready_o[c] = '0;
       vectors_ready_o[c] = '0;
+      tiles_reserved_o[c] = '0;
+      vectors_reserved_o[c] = '0;
+      count_pending_o[c] = 1'b0;
       for (int unsigned s = 0; s < CtxSlots; s++) begin
         slot_live_o[c][s] = state_q[c][s] != SlotFree;
-        tiles_held_o[c] = tiles_held_o[c] + (CtxSlotW + 1)'(state_q[c][s] == SlotReserved
-            || (state_q[c][s] == SlotReady && !last_q[c][s]));
         if (state_q[c][s] == SlotReady && !last_q[c][s]) begin
           tiles_ready_o[c]   = tiles_ready_o[c] + 1'b1;
           vectors_ready_o[c] = vectors_ready_o[c] + ReadyVecW'(meta_q[c][s].count);
+        end
+        if (state_q[c][s] == SlotReserved) begin
+          tiles_reserved_o[c] = tiles_reserved_o[c] + 1'b1;
+          if (known_q[c][s]) begin
+            vectors_reserved_o[c] = vectors_reserved_o[c] + ReadyVecW'(count_q[c][s]);
+          end else begin
+            count_pending_o[c] = 1'b1;
+          end
         end
       end
     end
@@ -230,6 +271,13 @@ module mzd_sched_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_done_valid_i && cell_state_i[ctx_done_cell_i[CellIdxW-1:0]] != CellDisabled
       |-> fill_live_o[ctx_done_cell_i[CellIdxW-1:0]]);
+
+  a_count_for_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_count_valid_i && cell_state_i[slot_count_cell_i[CellIdxW-1:0]] == CellActive
+      |-> state_q[slot_count_cell_i[CellIdxW-1:0]][newest_ptr[slot_count_cell_i[CellIdxW-1:0]]]
+          == SlotReserved
+      && !known_q[slot_count_cell_i[CellIdxW-1:0]][newest_ptr[slot_count_cell_i[CellIdxW-1:0]]]);
 
   a_use_needs_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -38,7 +38,8 @@ module mzd_progress_sva
     input logic            [  NumCells-1:0][ DeficitW-1:0] deficit_i,
     input logic            [  NumCells-1:0]                candidate_i,
     input logic                                            load_ready_i,
-    input logic            [ VecCountW-1:0]                load_present_i
+    input logic            [ VecCountW-1:0]                load_present_i,
+    input logic                                            prep_wait_i
 );
 
   localparam int unsigned WaitW = 16;
@@ -155,11 +156,11 @@ module mzd_progress_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[c] <= bound[c]);
   end
 
-  // a check that finds the context in prep ends the turn, and the cell keeps
-  // its deficit
+  // a check that finds the context in prep ends the turn, unless the turn
+  // waits for a tile prep has taken, and the cell keeps its deficit
   a_prep_ends_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      turn_state_i == JobCheck && !load_ready_i |=> turn_state_i == TurnIdle);
+      turn_state_i == JobCheck && !load_ready_i && !prep_wait_i |=> turn_state_i == TurnIdle);
 
   a_prep_keeps_deficit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -198,5 +199,6 @@ bind mzd_sched mzd_progress_sva #(
     .deficit_i       (u_dwrr.deficit_q),
     .candidate_i     (u_dwrr.candidate),
     .load_ready_i    (u_dwrr.load_ready_q),
+    .prep_wait_i     (u_dwrr.prep_wait),
     .load_present_i  (u_dwrr.load_present_q)
 );

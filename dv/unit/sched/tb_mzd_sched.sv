@@ -94,6 +94,9 @@ module tb_mzd_sched;
   logic            [   NumCells-1:0]                slot_free;
   logic                                             slot_take_valid;
   logic            [      CellW-1:0]                slot_take_cell;
+  logic                                             slot_count_valid;
+  logic            [      CellW-1:0]                slot_count_cell;
+  logic            [   TileVecW-1:0]                slot_count;
   logic                                             ctx_wr_valid;
   logic            [      CellW-1:0]                ctx_wr_cell;
   logic            [CtxWordIdxW-1:0]                ctx_wr_word;
@@ -147,6 +150,9 @@ module tb_mzd_sched;
       .slot_free_o      (slot_free),
       .slot_take_valid_i(slot_take_valid),
       .slot_take_cell_i (slot_take_cell),
+      .slot_count_valid_i(slot_count_valid),
+      .slot_count_cell_i(slot_count_cell),
+      .slot_count_i     (slot_count),
       .ctx_wr_valid_i   (ctx_wr_valid),
       .ctx_wr_cell_i    (ctx_wr_cell),
       .ctx_wr_word_i    (ctx_wr_word),
@@ -275,6 +281,11 @@ module tb_mzd_sched;
   int          prep_cell;
   int          prep_rr;
   int          prep_left;
+  // header count of a take, reported HeaderLag cycles later as by mzd_prep
+  localparam int HeaderLag = 3;
+  int          count_lag;
+  int          count_cell;
+  int          count_value;
   int          prep_count;
   int          prep_word;
   tile_t       prep_tile;
@@ -430,19 +441,30 @@ module tb_mzd_sched;
     bit back_idle;
     int pick;
     slot_take_valid <= 1'b0;
+    slot_count_valid <= 1'b0;
     ctx_done_valid  <= 1'b0;
     entry = prep_state;
     back_idle = entry == PrepIdle;
 
-    // the cell choice of mzd_prep: a visit takes the tiles its cell wants at
-    // the start, then the next cell with a header, a free slot and wanted
-    // tiles, and it ends early when its cell has no header or slot
+    if (count_lag > 0) begin
+      count_lag--;
+      if (count_lag == 0) begin
+        slot_count_valid <= 1'b1;
+        slot_count_cell  <= CellW'(count_cell);
+        slot_count       <= TileVecW'(count_value);
+      end
+    end
+
+    // the cell choice of mzd_prep: a visit takes tiles until their vectors
+    // cover what its cell wanted at the start, then the next cell with a
+    // header, a free slot and wanted vectors, and it ends early when its cell
+    // has no header or slot
     pick = -1;
-    if ((prep_front == 0) ? back_idle : !front_full) begin
-      if (!(prep_index[prep_rr] < tiles[prep_rr].size() && slot_free[prep_rr])) prep_left = 0;
+    if (((prep_front == 0) ? back_idle : !front_full) && count_lag == 0) begin
+      if (!(prep_index[prep_rr] < tiles[prep_rr].size() && slot_free[prep_rr]) || prep_want[prep_rr] == '0)
+        prep_left = 0;
       if (prep_left > 0) begin
         pick = prep_rr;
-        prep_left--;
       end else begin
         for (int i = 1; i <= NumCells && pick < 0; i++) begin
           int c;
@@ -450,12 +472,17 @@ module tb_mzd_sched;
           if (prep_index[c] < tiles[c].size() && slot_free[c] && prep_want[c] != '0) begin
             pick      = c;
             prep_rr   = c;
-            prep_left = int'(prep_want[c]) - 1;
+            prep_left = int'(prep_want[c]);
           end
         end
       end
     end
     if (pick >= 0) begin
+      prep_left = (prep_left > tiles[pick][prep_index[pick]].count) ?
+          prep_left - tiles[pick][prep_index[pick]].count : 0;
+      count_lag   = HeaderLag;
+      count_cell  = pick;
+      count_value = tiles[pick][prep_index[pick]].count;
       slot_take_valid <= 1'b1;
       slot_take_cell  <= CellW'(pick);
       prep_inflight[pick]++;
@@ -769,6 +796,7 @@ module tb_mzd_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_take_valid <= 1'b0;
+      slot_count_valid <= 1'b0;
       ctx_wr_valid    <= 1'b0;
       ctx_done_valid  <= 1'b0;
       out_free_valid  <= 1'b0;
@@ -871,6 +899,7 @@ module tb_mzd_sched;
     prep_state = PrepIdle;
     prep_rr = NumCells - 1;
     prep_left = 0;
+    count_lag = 0;
     prep_front = 0;
     front_full = 0;
     front_left = 0;

@@ -266,6 +266,9 @@ localparam int PrepFront = 50;
 // seeds of the input arrival in the arrival and tile-of-33 cases
 localparam int ArriveSeeds[4] = '{1, 2, 3, 4};
 
+// tiles that are not whole quanta on every cell, prep-bound in part
+localparam int MixedCounts[4] = '{48, 20, 100, 24};
+
 // With lead cells, those cells first send lead_tiles tiles alone and drain,
 // so the DWRR turn and prep's choice start the measured part away from cell 0.
 // A seed other than zero shares one input beat a cycle among the cells in
@@ -274,7 +277,7 @@ localparam int ArriveSeeds[4] = '{1, 2, 3, 4};
 task automatic test_fairness(input string name, input int count, input int prior,
                              input int prep_wait, input int lead_cells = 0,
                              input int lead_tiles = 0, input int last_count = 0,
-                             input int seed = 0);
+                             input int seed = 0, input bit mixed = 1'b0);
   int     weights     [4] = '{4, 2, 1, 1};
   int     sizes       [4] = '{512, 256, 128, 128};
   int     bases       [4] = '{0, 512, 768, 896};
@@ -296,6 +299,7 @@ task automatic test_fairness(input string name, input int count, input int prior
     if (seed != 0) arrive_share[c] = weights[c];
   end
   if (last_count != 0) tile_count[3] = last_count;
+  if (mixed) for (int c = 0; c < 4; c++) tile_count[c] = MixedCounts[c];
   arrive_seed = seed;
   if (seed != 0) prep_front = PrepFront;
   for (int c = 0; c < 4; c++) pulse_enable(c);
@@ -768,6 +772,14 @@ initial begin
     foreach (ArriveSeeds[i]) begin
       test_fairness($sformatf("sched_dwrr_fairness_tile33/%0d", ArriveSeeds[i]), 256, 0,
                     PrepWaitSlow, 0, 0, 33, ArriveSeeds[i]);
+    end
+    foreach (ArriveSeeds[i]) begin
+      test_fairness($sformatf("sched_dwrr_fairness_tile16/%0d", ArriveSeeds[i]), 16, 0,
+                    PrepWaitSlow, 0, 0, 0, ArriveSeeds[i]);
+    end
+    foreach (ArriveSeeds[i]) begin
+      test_fairness($sformatf("sched_dwrr_fairness_mixed/%0d", ArriveSeeds[i]), 16, 0,
+                    PrepWaitSlow, 0, 0, 0, ArriveSeeds[i], 1'b1);
     end
   end else begin
     test_state();
