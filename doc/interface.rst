@@ -420,12 +420,17 @@ the largest vector packet, ``1 + ceil(NR_MAX*4/8) + ceil(NR_MAX/8) + 2`` beats
 (13 at NR_MAX = 16). The output minimum is 3 beats.
 
 AW and W can arrive in either order. One write and one read can be
-outstanding. A channel accepts no new address or write data while the
-response of its previous access is held, and can accept them in the cycle in
-which that response transfers. A write is applied in the cycle after its
-address and data have both been accepted. When a read and a write are both
-accepted in one cycle the write is applied first, so the read returns the
-written value.
+outstanding. The readies and the responses are driven from registers, so no
+input of the port reaches an output within a cycle (the AMBA AXI
+specification, section A3.1.1). A channel accepts no new address or write
+data while the response of its previous access is valid, which includes the
+cycle in which that response transfers, and accepts them again from the next
+cycle. A write is applied in the cycle after its address and data have both
+been accepted, and its response is valid from the cycle after that. A read
+response is valid two cycles after its address is accepted. When a read and a
+write are both accepted in one cycle the write is applied first, so the read
+returns the written value one cycle later. With every response taken in its
+first cycle, each channel takes one access every three cycles.
 
 10.3 Enable and Configuration
 -----------------------------

@@ -147,16 +147,16 @@ module mzd_csr
   // a read waits one cycle behind a write to the same registers, so a write is applied first
   assign read_fire  = alive_q && ar_full_q && !write_fire;
 
-  // A channel takes no address while its response is held. The readies follow
-  // BREADY and RREADY in the cycle the response transfers, which keeps one
-  // access every two cycles on each channel.
+  // A channel takes no address while its response is valid. The readies come
+  // from registers alone, because AXI allows no path from an input to an
+  // output (AMBA AXI specification, section A3.1.1).
   always_comb begin
     axil_rsp_o = '0;
-    axil_rsp_o.aw_ready = alive_q && !aw_full_q && (!b_valid_q || axil_req_i.b_ready);
-    axil_rsp_o.w_ready = alive_q && !w_full_q && (!b_valid_q || axil_req_i.b_ready);
+    axil_rsp_o.aw_ready = alive_q && !aw_full_q && !b_valid_q;
+    axil_rsp_o.w_ready = alive_q && !w_full_q && !b_valid_q;
     axil_rsp_o.b_valid = b_valid_q;
     axil_rsp_o.b_resp = b_resp_q;
-    axil_rsp_o.ar_ready = alive_q && !ar_full_q && (!r_valid_q || axil_req_i.r_ready);
+    axil_rsp_o.ar_ready = alive_q && !ar_full_q && !r_valid_q;
     axil_rsp_o.r_valid = r_valid_q;
     axil_rsp_o.r_data = r_data_q;
     axil_rsp_o.r_resp = r_resp_q;
@@ -608,6 +608,13 @@ module mzd_csr
 
   a_read_without_pending_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_full_q |-> !r_valid_q);
+
+  a_no_write_ready_with_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready);
+
+  a_no_read_ready_with_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> !axil_rsp_o.ar_ready);
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !alive_q |-> !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready

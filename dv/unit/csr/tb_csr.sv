@@ -9,6 +9,7 @@ module tb_csr;
   localparam int unsigned NumCells = Cfg.num_cells;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned FlushCycles = 200;
+  localparam int unsigned HalfPeriod = 5;
 
   // register map, generated at build time from the software header
   `include "mzd_regs.svh"
@@ -43,7 +44,7 @@ module tb_csr;
   int errors = 0;
   int flush_timer[NumCells];
 
-  always #5 clk = ~clk;
+  always #HalfPeriod clk = ~clk;
 
   // sample and drive just after the edge, clear of the design's updates
   task automatic tick();
@@ -374,6 +375,43 @@ module tb_csr;
     b_held_resp = rsp.b_resp;
     r_held = rst_n && rsp.r_valid && !req.r_ready;
     r_held_beat = '{data: rsp.r_data, resp: rsp.r_resp};
+  end
+
+  // ===========================================================================
+  // Port outputs between clock edges
+  // ===========================================================================
+
+  // A register port has no path from an input to an output (AMBA AXI
+  // specification, section A3.1.1), so its outputs may change only in the
+  // time step of a rising edge.
+  int unsigned   moved_cycles = 0;
+  int unsigned   moved_cycle = 0;
+  mzd_axil_rsp_t rsp_before = '0;
+
+  always @(rsp) begin
+    if (rst_n && $time % (2 * HalfPeriod) != HalfPeriod && (moved_cycles == 0 || moved_cycle != cycle))
+    begin
+      if (moved_cycles < ReportLimit)
+        $display(
+            "FAIL cycle %0d time %0t: port output moved between edges, ready AW %0d->%0d W %0d->%0d AR %0d->%0d, valid B %0d->%0d R %0d->%0d",
+            cycle,
+            $time,
+            rsp_before.aw_ready,
+            rsp.aw_ready,
+            rsp_before.w_ready,
+            rsp.w_ready,
+            rsp_before.ar_ready,
+            rsp.ar_ready,
+            rsp_before.b_valid,
+            rsp.b_valid,
+            rsp_before.r_valid,
+            rsp.r_valid
+        );
+      moved_cycles++;
+      moved_cycle = cycle;
+      errors++;
+    end
+    rsp_before = rsp;
   end
 
   // ===========================================================================
@@ -1313,14 +1351,16 @@ module tb_csr;
     read_expect("in ring kept", cell_reg(5, CellInRing), {16'd32, 16'd0}, AxiRespOkay);
 
     // a ring that leaves the memory is refused when it is written
-    write_expect("in ring past memory", cell_reg(1, CellInRing), {16'd100, 16'd1000}, AxiRespSlverr);
+    write_expect("in ring past memory", cell_reg(1, CellInRing), {16'd100, 16'd1000},
+                 AxiRespSlverr);
     write_expect("out ring c1", cell_reg(1, CellOutRing), {16'd16, 16'd500}, AxiRespOkay);
     write_expect("enable in ring past memory", cell_reg(1, CellCtrl), CtrlEnable, AxiRespSlverr);
     read_expect("c1 disabled", cell_reg(1, CellState), StateDisabled, AxiRespOkay);
     write_expect("in ring to the last beat", cell_reg(1, CellInRing), {16'd13, 16'd1011},
                  AxiRespOkay);
     write_expect("out ring too small", cell_reg(1, CellOutRing), {16'd2, 16'd600}, AxiRespOkay);
-    write_expect("out ring past memory", cell_reg(1, CellOutRing), {16'd3, 16'd1022}, AxiRespSlverr);
+    write_expect("out ring past memory", cell_reg(1, CellOutRing), {16'd3, 16'd1022},
+                 AxiRespSlverr);
     write_expect("enable out ring past memory", cell_reg(1, CellCtrl), CtrlEnable, AxiRespSlverr);
     write_expect("out ring over c5", cell_reg(1, CellOutRing), {16'd16, 16'd910}, AxiRespOkay);
     write_expect("enable out ring over c5", cell_reg(1, CellCtrl), CtrlEnable, AxiRespSlverr);
@@ -1450,6 +1490,8 @@ module tb_csr;
     int w_offers = held_w_offers;
     int ar_offers = held_ar_offers;
     int pairs = same_cycle_pairs;
+    int moved_before = moved_cycles;
+    int unsigned cycles_before = cycle;
     logic [31:0] first;
     logic [31:0] second;
     model_load(6);
@@ -1472,7 +1514,157 @@ module tb_csr;
              aw_offers, w_offers, ar_offers, same_cycle_pairs - pairs, "reads taken with a write");
     check("addresses offered against a held response",
           aw_offers > 0 && w_offers > 0 && ar_offers > 0);
+    $display("held_response: port outputs moved between edges in %0d of %0d cycles",
+             moved_cycles - moved_before, cycle - cycles_before);
     if (errors == errors_before) $display("PASS held_response");
+  endtask
+
+  // Each input is raised at a falling edge, and the monitor above reports any
+  // port output that follows it before the next rising edge.
+  task automatic test_ready_timing();
+    int errors_before = errors;
+    int moved_before = moved_cycles;
+    logic [31:0] floor;
+    logic [31:0] value;
+    logic [1:0] resp;
+    read_register(RegPivotFloor, floor);
+
+    // valids with no response held
+    @(negedge clk);
+    req.aw_valid <= 1'b1;
+    req.aw_addr  <= RegPivotFloor[11:0];
+    #1;
+    check("AW ready before a write", rsp.aw_ready && rsp.w_ready && !rsp.b_valid);
+    tick();
+    check("AW taken alone", aw_fire && !w_fire);
+    req.aw_valid <= 1'b0;
+    @(negedge clk);
+    req.w_valid <= 1'b1;
+    req.w_data  <= 32'h0000_5A5A;
+    req.w_strb  <= 4'hF;
+    tick();
+    check("W taken after AW", w_fire);
+    req.w_valid <= 1'b0;
+
+    // write response held, then BREADY raised in a cycle with no write offered
+    while (!rsp.b_valid) tick();
+    repeat (3) begin
+      check("AW and W not ready while B is held", !rsp.aw_ready && !rsp.w_ready);
+      tick();
+    end
+    @(negedge clk);
+    req.b_ready <= 1'b1;
+    #1;
+    check("AW and W not ready in the cycle B transfers", !rsp.aw_ready && !rsp.w_ready);
+    tick();
+    check("B taken", b_fire);
+    check("AW and W ready after B transfers", !rsp.b_valid && rsp.aw_ready && rsp.w_ready);
+    req.b_ready <= 1'b0;
+    tick();
+
+    // the same for a read
+    @(negedge clk);
+    req.ar_valid <= 1'b1;
+    req.ar_addr  <= RegPivotFloor[11:0];
+    #1;
+    check("AR ready before a read", rsp.ar_ready && !rsp.r_valid);
+    tick();
+    check("AR taken", ar_fire);
+    req.ar_valid <= 1'b0;
+    while (!rsp.r_valid) tick();
+    check("read data", rsp.r_data == 32'h0000_5A5A && rsp.r_resp == AxiRespOkay);
+    repeat (3) begin
+      check("AR not ready while R is held", !rsp.ar_ready);
+      tick();
+    end
+    @(negedge clk);
+    req.r_ready <= 1'b1;
+    #1;
+    check("AR not ready in the cycle R transfers", !rsp.ar_ready);
+    tick();
+    check("R taken", r_fire);
+    check("AR ready after R transfers", !rsp.r_valid && rsp.ar_ready);
+    req.r_ready <= 1'b0;
+    tick();
+
+    // AW, W and AR raised together
+    @(negedge clk);
+    req.aw_valid <= 1'b1;
+    req.aw_addr  <= RegPivotFloor[11:0];
+    req.w_valid  <= 1'b1;
+    req.w_data   <= 32'h0000_A5A5;
+    req.ar_valid <= 1'b1;
+    req.ar_addr  <= RegPivotFloor[11:0];
+    tick();
+    check("AW, W and AR taken together", aw_fire && w_fire && ar_fire);
+    req.aw_valid <= 1'b0;
+    req.w_valid  <= 1'b0;
+    req.ar_valid <= 1'b0;
+    while (!(rsp.b_valid && rsp.r_valid)) tick();
+    @(negedge clk);
+    req.b_ready <= 1'b1;
+    req.r_ready <= 1'b1;
+    check("read taken with the write returns the new value",
+          rsp.r_data == 32'h0000_A5A5 && rsp.r_resp == AxiRespOkay && rsp.b_resp == AxiRespOkay);
+    tick();
+    check("B and R taken together", b_fire && r_fire);
+    req.b_ready <= 1'b0;
+    req.r_ready <= 1'b0;
+    tick();
+    axil_read(RegPivotFloor, value, resp);
+    check("second write applied", value == 32'h0000_A5A5 && resp == AxiRespOkay);
+    write_expect("pivot floor back", RegPivotFloor, floor, AxiRespOkay);
+
+    $display("ready_timing: port outputs moved between edges in %0d cycles",
+             moved_cycles - moved_before);
+    if (errors == errors_before) $display("PASS ready_timing");
+  endtask
+
+  // Back-to-back accesses with the responses always taken. A channel takes
+  // one access every three cycles: accept, apply, response.
+  task automatic test_back_to_back();
+    localparam int unsigned Window = 60;
+    localparam int unsigned Interval = 3;
+    int errors_before = errors;
+    int writes = 0;
+    int reads = 0;
+    logic [31:0] floor;
+    read_register(RegPivotFloor, floor);
+
+    req.aw_valid <= 1'b1;
+    req.aw_addr  <= RegPivotFloor[11:0];
+    req.w_valid  <= 1'b1;
+    req.w_data   <= floor;
+    req.w_strb   <= 4'hF;
+    req.b_ready  <= 1'b1;
+    repeat (Window) begin
+      tick();
+      writes += int'(aw_fire && w_fire);
+    end
+    req.aw_valid <= 1'b0;
+    req.w_valid  <= 1'b0;
+    while (!b_fire) tick();
+    req.b_ready <= 1'b0;
+    tick();
+
+    req.ar_valid <= 1'b1;
+    req.ar_addr  <= RegPivotFloor[11:0];
+    req.r_ready  <= 1'b1;
+    repeat (Window) begin
+      tick();
+      reads += int'(ar_fire);
+    end
+    req.ar_valid <= 1'b0;
+    while (!r_fire) tick();
+    req.r_ready <= 1'b0;
+    tick();
+
+    $display("back_to_back: %0d writes and %0d reads in %0d cycles each", writes, reads, Window);
+    check($sformatf("back-to-back writes: %0d, expected %0d", writes, Window / Interval),
+          writes == Window / Interval);
+    check($sformatf("back-to-back reads: %0d, expected %0d", reads, Window / Interval),
+          reads == Window / Interval);
+    if (errors == errors_before) $display("PASS back_to_back");
   endtask
 
   // a write and a read of one register offered in the same cycle on an idle bus
@@ -1523,6 +1715,8 @@ module tb_csr;
     int reads = model_reads;
     int writes = model_writes;
     int refusals = model_refusals;
+    int moved_before = moved_cycles;
+    int unsigned cycles_before = cycle;
     model_load(6);
     write_ops.delete();
     read_ops.delete();
@@ -1541,6 +1735,8 @@ module tb_csr;
     check("bus mix ran every access",
           model_writes - writes == Accesses && model_reads - reads == Accesses);
     check("bus mix offered addresses against held responses", aw_offers > 0 && ar_offers > 0);
+    $display("bus_mix: port outputs moved between edges in %0d of %0d cycles",
+             moved_cycles - moved_before, cycle - cycles_before);
     if (errors == errors_before) $display("PASS bus_mix");
   endtask
 
@@ -1583,9 +1779,12 @@ module tb_csr;
     test_dcredit_live();
     test_unmapped_access();
     test_address_low_bits();
+    test_ready_timing();
+    test_back_to_back();
     test_same_cycle_access();
     test_held_response();
     test_bus_mix();
+    $display("port outputs moved between clock edges in %0d cycles of %0d", moved_cycles, cycle);
     if (monitor_faults[RuleFault] + monitor_faults[StableFault] + monitor_faults[ModelFault] != 0)
       $display(
           "FAIL bus monitor: %0d rule, %0d stability and %0d model faults",
