@@ -193,10 +193,17 @@ a write of 0 to ITER_CAP.
 6.3 Access Order
 ----------------
 
-A write is accepted when AW and W are both valid, in one cycle, and a read
-when AR is valid. A channel accepts no new access while the response of its
-previous access is held. A read and a write can be accepted in the same
-cycle, and the read then returns the value from before the write.
+AW and W can arrive in either order or together. An address or data beat
+that arrives alone is held, and the write is made at the clock edge that
+accepts the second of the two. Its response is valid from the next cycle, as
+is the response of a read. The readies and the responses are driven from
+registers, so no input of the port reaches an output within a cycle (the
+AMBA AXI specification, section A3.1.1). A channel accepts no new access
+while the response of its previous access is valid, which includes the cycle
+in which that response transfers, and accepts again from the next cycle.
+With every response taken in its first cycle, each channel takes one access
+every two cycles. A read accepted at the edge that completes a write returns
+the value from before the write.
 
 7. Flow Control and Reset
 =========================
@@ -215,10 +222,10 @@ after that is served.
 
 A reset of the block alone ends every transfer in flight without completing
 it. An output packet being sent is cut, with TVALID falling and no TLAST. An
-AXI4-Lite access whose address was accepted before the reset gets no
-response. The input stream starts again at a packet boundary, so the first
-beat taken after the reset is parsed as a descriptor, even when the sender
-was in the middle of a packet. The neighbours must therefore be reset with
+AXI4-Lite access whose address or write data was accepted before the reset
+gets no response. The input stream starts again at a packet boundary, so the
+first beat taken after the reset is parsed as a descriptor, even when the
+sender was in the middle of a packet. The neighbours must therefore be reset with
 the block or be idle when reset is asserted. The sender must be at a packet
 boundary with nothing offered, the register master must have no access
 outstanding, and the sink must discard an output packet that it holds

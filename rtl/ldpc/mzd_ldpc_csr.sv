@@ -35,6 +35,7 @@ module mzd_ldpc_csr
 );
 
   localparam int unsigned CountW = 32;
+  localparam int unsigned StrbW = AxilDataW / 8;
 
   // ===========================================================================
   // Register map
@@ -64,9 +65,17 @@ module mzd_ldpc_csr
   logic [   CountW-1:0] iterations_q;
   logic [   CountW-1:0] discarded_q;
 
+  logic                 aw_full_q;
+  logic [AxilAddrW-1:2] aw_word_q;
+  logic                 w_full_q;
+  logic [AxilDataW-1:0] w_data_q;
+  logic [    StrbW-1:0] w_strb_q;
+  logic                 aw_take;
+  logic                 w_take;
   logic                 write;
   logic [AxilAddrW-1:0] write_addr;
   logic [AxilDataW-1:0] write_data;
+  logic [    StrbW-1:0] write_strb;
   logic [AxilDataW-1:0] write_mask;
   logic [AxilDataW-1:0] write_old;
   // verilator lint_off UNUSEDSIGNAL
@@ -85,17 +94,25 @@ module mzd_ldpc_csr
   logic [  StatusW-1:0] status_set;
 
   // ===========================================================================
-  // Bus: a write takes its address and data together, one access at a time
+  // Bus: one access at a time per channel
   // ===========================================================================
-  assign write = axil_req_i.aw_valid && axil_req_i.w_valid && !b_valid_q;
-  assign read = axil_req_i.ar_valid && !r_valid_q;
-  assign write_addr = {axil_req_i.aw_addr[AxilAddrW-1:2], 2'b00};
-  assign write_data = axil_req_i.w_data;
+  // The readies come from registers alone, because AXI allows no path from an
+  // input to an output (AMBA AXI specification, section A3.1.1). An address or
+  // data beat that arrives alone is held, and the write is made at the edge
+  // that brings its second half.
+  assign aw_take = axil_req_i.aw_valid && axil_rsp_o.aw_ready;
+  assign w_take = axil_req_i.w_valid && axil_rsp_o.w_ready;
+  assign write = (aw_full_q || aw_take) && (w_full_q || w_take);
+  assign read = axil_req_i.ar_valid && axil_rsp_o.ar_ready;
+
+  assign write_addr = {aw_full_q ? aw_word_q : axil_req_i.aw_addr[AxilAddrW-1:2], 2'b00};
+  assign write_data = w_full_q ? w_data_q : axil_req_i.w_data;
+  assign write_strb = w_full_q ? w_strb_q : axil_req_i.w_strb;
 
   // byte strobes to a bit mask
   always_comb begin
-    for (int unsigned byte_index = 0; byte_index < AxilDataW / 8; byte_index++) begin
-      write_mask[8*byte_index+:8] = {8{axil_req_i.w_strb[byte_index]}};
+    for (int unsigned byte_index = 0; byte_index < StrbW; byte_index++) begin
+      write_mask[8*byte_index+:8] = {8{write_strb[byte_index]}};
     end
   end
 
@@ -145,12 +162,31 @@ module mzd_ldpc_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      aw_full_q <= 1'b0;
+      aw_word_q <= '0;
+      w_full_q  <= 1'b0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
       b_valid_q <= 1'b0;
       b_error_q <= 1'b0;
       r_valid_q <= 1'b0;
       r_error_q <= 1'b0;
       r_data_q  <= '0;
     end else begin
+      if (write) begin
+        aw_full_q <= 1'b0;
+      end else if (aw_take) begin
+        aw_full_q <= 1'b1;
+        aw_word_q <= axil_req_i.aw_addr[AxilAddrW-1:2];
+      end
+      if (write) begin
+        w_full_q <= 1'b0;
+      end else if (w_take) begin
+        w_full_q <= 1'b1;
+        w_data_q <= axil_req_i.w_data;
+        w_strb_q <= axil_req_i.w_strb;
+      end
+
       if (write) begin
         b_valid_q <= 1'b1;
         b_error_q <= write_error;
@@ -169,11 +205,11 @@ module mzd_ldpc_csr
 
   always_comb begin
     axil_rsp_o          = '0;
-    axil_rsp_o.aw_ready = write;
-    axil_rsp_o.w_ready  = write;
+    axil_rsp_o.aw_ready = !aw_full_q && !b_valid_q;
+    axil_rsp_o.w_ready  = !w_full_q && !b_valid_q;
     axil_rsp_o.b_valid  = b_valid_q;
     axil_rsp_o.b_resp   = b_error_q ? AxiRespSlverr : AxiRespOkay;
-    axil_rsp_o.ar_ready = read;
+    axil_rsp_o.ar_ready = !r_valid_q;
     axil_rsp_o.r_valid  = r_valid_q;
     axil_rsp_o.r_data   = r_data_q;
     axil_rsp_o.r_resp   = r_error_q ? AxiRespSlverr : AxiRespOkay;
@@ -241,10 +277,19 @@ module mzd_ldpc_csr
 
   // every field sits in byte 0
   a_byte0_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write && !axil_req_i.w_strb[0] |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write && !write_strb[0] |=> $stable(
       {enable_q, offset_q, cap_q, irq_enable_q}
   ));
+
+  a_no_write_held_with_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> !aw_full_q && !w_full_q);
+
+  a_no_write_ready_with_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> !axil_rsp_o.aw_ready && !axil_rsp_o.w_ready);
+
+  a_no_read_ready_with_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> !axil_rsp_o.ar_ready);
 `endif
 
 endmodule

@@ -56,6 +56,12 @@ module tb_ldpc_top;
   mzd_ldpc_axil_rsp_t     axil_rsp;
   logic                   irq;
 
+  // the register port is driven by the bus model, or directly by bus_timing
+  mzd_ldpc_axil_req_t     bfm_req;
+  mzd_ldpc_axil_req_t     drive_req = '0;
+  logic                   drive_on = 1'b0;
+  assign axil_req = drive_on ? drive_req : bfm_req;
+
   mzd_ldpc_top #(
       .Cfg(Cfg)
   ) u_dut (
@@ -76,7 +82,7 @@ module tb_ldpc_top;
   ) u_axil (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .req_o (axil_req),
+      .req_o (bfm_req),
       .rsp_i (axil_rsp)
   );
 
@@ -183,6 +189,38 @@ module tb_ldpc_top;
       end
     end
     reset_edges <= !rst_n ? SyncStages : (reset_edges > 0 ? reset_edges - 1 : 0);
+  end
+
+  // The register port has no path from an input to an output (AMBA AXI
+  // specification, section A3.1.1), so its outputs change only in the time
+  // step of a rising edge, and rising edges fall on odd time units.
+  int                 moved_cycles = 0;
+  longint             moved_cycle = -1;
+  mzd_ldpc_axil_rsp_t axil_rsp_before = '0;
+  always @(axil_rsp) begin
+    if (rst_n && $realtime - 2.0 * $floor($realtime / 2.0) != 1.0 && moved_cycle != cycle) begin
+      if (moved_cycles < 8) begin
+        fail($sformatf(
+             "register port output moved between edges, cycle %0d: ready AW %0d->%0d W %0d->%0d AR %0d->%0d, valid B %0d->%0d R %0d->%0d",
+             cycle,
+             axil_rsp_before.aw_ready,
+             axil_rsp.aw_ready,
+             axil_rsp_before.w_ready,
+             axil_rsp.w_ready,
+             axil_rsp_before.ar_ready,
+             axil_rsp.ar_ready,
+             axil_rsp_before.b_valid,
+             axil_rsp.b_valid,
+             axil_rsp_before.r_valid,
+             axil_rsp.r_valid
+             ));
+      end else begin
+        failures++;
+      end
+      moved_cycles++;
+      moved_cycle = cycle;
+    end
+    axil_rsp_before = axil_rsp;
   end
 
   // A stalled output beat stays valid and unchanged
@@ -751,6 +789,350 @@ module tb_ldpc_top;
   endtask
 
   // ===========================================================================
+  // Register port timing: inputs change at falling edges only
+  // ===========================================================================
+  typedef enum int {
+    ChannelAw,
+    ChannelW,
+    ChannelB,
+    ChannelAr,
+    ChannelR
+  } channel_e;
+
+  function automatic logic fired(channel_e channel);
+    case (channel)
+      ChannelAw: return axil_req.aw_valid && axil_rsp.aw_ready;
+      ChannelW:  return axil_req.w_valid && axil_rsp.w_ready;
+      ChannelB:  return axil_rsp.b_valid && axil_req.b_ready;
+      ChannelAr: return axil_req.ar_valid && axil_rsp.ar_ready;
+      default:   return axil_rsp.r_valid && axil_req.r_ready;
+    endcase
+  endfunction
+
+  // the number of the rising edge, from 1 up to limit, at which the channel transfers, else 0
+  task automatic edge_of(channel_e channel, int limit, output int found);
+    found = 0;
+    for (int count = 1; count <= limit && found == 0; count++) begin
+      @(posedge clk);
+      if (fired(channel)) found = count;
+    end
+  endtask
+
+  task automatic port_expect(logic condition, string what);
+    if (!condition) fail($sformatf("%s, cycle %0d", what, cycle));
+  endtask
+
+  // register model of the random traffic
+  typedef struct packed {
+    logic [AxilAddrW-1:0] addr;
+    logic [31:0]          data;
+    logic [3:0]           strb;
+  } bus_write_t;
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic [1:0]  resp;
+  } bus_read_t;
+
+  logic [31:0] model_offset;
+  logic [31:0] model_cap;
+  logic [31:0] model_irq_enable;
+
+  function automatic bus_read_t model_read(logic [AxilAddrW-1:0] addr);
+    case ({
+      addr[AxilAddrW-1:2], 2'b00
+    })
+      AxilAddrW'(RegId):        return '{data: IdValue, resp: AxiRespOkay};
+      AxilAddrW'(RegOffset):    return '{data: model_offset, resp: AxiRespOkay};
+      AxilAddrW'(RegIterCap):   return '{data: model_cap, resp: AxiRespOkay};
+      AxilAddrW'(RegStatus):    return '{data: 0, resp: AxiRespOkay};
+      AxilAddrW'(RegIrqEnable): return '{data: model_irq_enable, resp: AxiRespOkay};
+      AxilAddrW'(RegBlocks):    return '{data: 0, resp: AxiRespOkay};
+      default:                  return '{data: 0, resp: AxiRespSlverr};
+    endcase
+  endfunction
+
+  function automatic logic [1:0] model_write(bus_write_t op);
+    logic [31:0] byte0;
+    byte0 = op.strb[0] ? op.data : 0;
+    case ({
+      op.addr[AxilAddrW-1:2], 2'b00
+    })
+      AxilAddrW'(RegOffset): if (op.strb[0]) model_offset = byte0 & OffsetMask;
+      AxilAddrW'(RegIterCap): begin
+        if (op.strb[0] && (byte0 & IterCapMask) == 0) return AxiRespSlverr;
+        if (op.strb[0]) model_cap = byte0 & IterCapMask;
+      end
+      AxilAddrW'(RegStatus): ;
+      AxilAddrW'(RegIrqEnable): if (op.strb[0]) model_irq_enable = byte0 & StatusAll;
+      default: return AxiRespSlverr;
+    endcase
+    return AxiRespOkay;
+  endfunction
+
+  function automatic logic [AxilAddrW-1:0] random_address();
+    logic [31:0] choices[7] = '{
+        RegOffset,
+        RegIterCap,
+        RegIrqEnable,
+        RegStatus,
+        RegId,
+        RegBlocks,
+        32'h01C
+    };
+    return AxilAddrW'(choices[$urandom_range(6)]) | AxilAddrW'($urandom_range(3));
+  endfunction
+
+  task automatic bus_timing();
+    localparam int unsigned Accesses = 400;
+    localparam int unsigned TrafficCycles = 20_000;
+    localparam int unsigned Window = 60;
+    int                         found;
+    int                         moved_before;
+    longint                     cycles_before;
+    int                         writes;
+    int                         reads;
+    bus_write_t                 write_ops       [$];
+    logic       [AxilAddrW-1:0] read_ops        [$];
+    logic       [AxilAddrW-1:0] aw_queue        [$];
+    bus_write_t                 w_queue         [$];
+    logic       [          1:0] b_expected      [$];
+    bus_read_t                  r_expected      [$];
+    bus_read_t                  expected;
+    bus_write_t                 op;
+    int                         aw_next = 0;
+    int                         w_next = 0;
+    int                         ar_next = 0;
+    int                         b_count = 0;
+    int                         r_count = 0;
+    int                         refused = 0;
+    int                         held_offers = 0;
+    int                         pairs = 0;
+    logic                       aw_fire;
+    logic                       w_fire;
+    logic                       b_fire;
+    logic                       ar_fire;
+    logic                       r_fire;
+    logic                       write_now;
+    phase = "bus timing";
+    repeat (2 * ResetCycles) @(negedge clk);
+    drive_on = 1'b1;
+
+    // AW alone, then W, no response held
+    moved_before = moved_cycles;
+    drive_req.aw_valid = 1'b1;
+    drive_req.aw_addr = AxilAddrW'(RegOffset);
+    drive_req.w_data = 32'd5;
+    drive_req.w_strb = 4'hF;
+    edge_of(ChannelAw, 3, found);
+    port_expect(found == 1, $sformatf("AW alone taken at edge %0d, expected 1", found));
+    @(negedge clk);
+    if (found != 0) drive_req.aw_valid = 1'b0;
+    drive_req.w_valid = 1'b1;
+    edge_of(ChannelW, 3, found);
+    port_expect(found == 1, $sformatf("W taken at edge %0d, expected 1", found));
+    @(negedge clk);
+    drive_req.aw_valid = 1'b0;
+    drive_req.w_valid  = 1'b0;
+
+    // write response held, then BREADY raised with no write offered
+    port_expect(axil_rsp.b_valid && axil_rsp.b_resp == AxiRespOkay, "write response after W");
+    repeat (3) begin
+      port_expect(!axil_rsp.aw_ready && !axil_rsp.w_ready, "AW or W ready while B is held");
+      @(negedge clk);
+    end
+    drive_req.b_ready = 1'b1;
+    port_expect(!axil_rsp.aw_ready && !axil_rsp.w_ready, "AW or W ready in the cycle B transfers");
+    edge_of(ChannelB, 1, found);
+    port_expect(found == 1, "write response not taken");
+    @(negedge clk);
+    drive_req.b_ready = 1'b0;
+    port_expect(!axil_rsp.b_valid && axil_rsp.aw_ready && axil_rsp.w_ready,
+                "AW and W not ready after B transferred");
+
+    // AR with no response held, then the response held and RREADY raised
+    drive_req.ar_valid = 1'b1;
+    drive_req.ar_addr  = AxilAddrW'(RegOffset);
+    edge_of(ChannelAr, 3, found);
+    port_expect(found == 1, $sformatf("AR taken at edge %0d, expected 1", found));
+    @(negedge clk);
+    drive_req.ar_valid = 1'b0;
+    port_expect(axil_rsp.r_valid && axil_rsp.r_data == 32'd5 && axil_rsp.r_resp == AxiRespOkay,
+                $sformatf(
+                "read of OFFSET: valid %0d data 0x%08h resp %0d, expected 5",
+                axil_rsp.r_valid,
+                axil_rsp.r_data,
+                axil_rsp.r_resp
+                ));
+    repeat (3) begin
+      port_expect(!axil_rsp.ar_ready, "AR ready while R is held");
+      @(negedge clk);
+    end
+    drive_req.r_ready = 1'b1;
+    port_expect(!axil_rsp.ar_ready, "AR ready in the cycle R transfers");
+    edge_of(ChannelR, 1, found);
+    port_expect(found == 1, "read response not taken");
+    @(negedge clk);
+    drive_req.r_ready = 1'b0;
+    port_expect(!axil_rsp.r_valid && axil_rsp.ar_ready, "AR not ready after R transferred");
+
+    // AW, W and AR together: the read returns the value from before the write
+    drive_req.aw_valid = 1'b1;
+    drive_req.w_valid  = 1'b1;
+    drive_req.w_data   = 32'd3;
+    drive_req.ar_valid = 1'b1;
+    edge_of(ChannelAr, 3, found);
+    port_expect(found == 1 && fired(ChannelAw) && fired(ChannelW),
+                "AW, W and AR not taken at one edge");
+    @(negedge clk);
+    drive_req.aw_valid = 1'b0;
+    drive_req.w_valid  = 1'b0;
+    drive_req.ar_valid = 1'b0;
+    port_expect(axil_rsp.r_data == 32'd5 && axil_rsp.b_valid && axil_rsp.b_resp == AxiRespOkay,
+                $sformatf(
+                "read with its write returned 0x%08h, expected the old value 5", axil_rsp.r_data));
+    drive_req.b_ready = 1'b1;
+    drive_req.r_ready = 1'b1;
+    @(negedge clk);
+    drive_req.b_ready = 1'b0;
+    drive_req.r_ready = 1'b0;
+    $display("bus_timing: directed steps moved an output between edges in %0d cycles",
+             moved_cycles - moved_before);
+
+    // back to back, AW and W together, every response taken at once
+    writes = 0;
+    reads = 0;
+    drive_req.aw_valid = 1'b1;
+    drive_req.w_valid = 1'b1;
+    drive_req.b_ready = 1'b1;
+    repeat (Window) begin
+      @(posedge clk);
+      writes += int'(fired(ChannelAw) && fired(ChannelW));
+    end
+    @(negedge clk);
+    drive_req.aw_valid = 1'b0;
+    drive_req.w_valid  = 1'b0;
+    repeat (2) @(negedge clk);
+    drive_req.b_ready  = 1'b0;
+    drive_req.ar_valid = 1'b1;
+    drive_req.r_ready  = 1'b1;
+    repeat (Window) begin
+      @(posedge clk);
+      reads += int'(fired(ChannelAr));
+    end
+    @(negedge clk);
+    drive_req.ar_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    drive_req.r_ready = 1'b0;
+    $display("bus_timing: back to back, %0d writes and %0d reads in %0d cycles each", writes,
+             reads, Window);
+    port_expect(writes == Window / 2 && reads == Window / 2,
+                "back-to-back accesses not one every two cycles");
+
+    // random traffic against the register model, responses held at random
+    model_offset = 3;
+    model_cap = IterCapReset;
+    model_irq_enable = 0;
+    for (int index = 0; index < Accesses; index++) begin
+      op.addr = random_address();
+      op.data = $urandom();
+      if ($urandom_range(3) == 0) op.data[7:0] = 0;
+      op.strb = ($urandom_range(1) == 1) ? 4'hF : 4'($urandom());
+      write_ops.push_back(op);
+      read_ops.push_back(random_address());
+    end
+    moved_before  = moved_cycles;
+    cycles_before = cycle;
+    while ((b_count < Accesses || r_count < Accesses) && cycle - cycles_before < TrafficCycles)
+    begin
+      @(posedge clk);
+      aw_fire = fired(ChannelAw);
+      w_fire  = fired(ChannelW);
+      b_fire  = fired(ChannelB);
+      ar_fire = fired(ChannelAr);
+      r_fire  = fired(ChannelR);
+      if (axil_rsp.b_valid && !axil_req.b_ready) held_offers += int'(axil_req.aw_valid);
+      if (axil_rsp.r_valid && !axil_req.r_ready) held_offers += int'(axil_req.ar_valid);
+
+      // responses first, then the accesses of this edge
+      if (r_fire) begin
+        r_count++;
+        if (r_expected.size() == 0) fail("read response with no read outstanding");
+        else begin
+          expected = r_expected.pop_front();
+          if (axil_rsp.r_data != expected.data || axil_rsp.r_resp != expected.resp)
+            fail($sformatf(
+                 "read %0d: 0x%08h resp %0d, expected 0x%08h resp %0d",
+                 r_count,
+                 axil_rsp.r_data,
+                 axil_rsp.r_resp,
+                 expected.data,
+                 expected.resp
+                 ));
+        end
+      end
+      if (b_fire) begin
+        b_count++;
+        if (b_expected.size() == 0) fail("write response with no write outstanding");
+        else if (axil_rsp.b_resp != b_expected.pop_front())
+          fail($sformatf("write %0d: resp %0d", b_count, axil_rsp.b_resp));
+      end
+      if ((aw_fire || w_fire) && (axil_rsp.b_valid || b_expected.size() != 0))
+        fail("AW or W taken while a write response is owed");
+      if (ar_fire && (axil_rsp.r_valid || r_expected.size() != 0))
+        fail("AR taken while a read response is owed");
+      if (ar_fire) r_expected.push_back(model_read(read_ops[ar_next]));
+      write_now = 1'b0;
+      if (aw_fire) aw_queue.push_back(write_ops[aw_next].addr);
+      if (w_fire) w_queue.push_back(write_ops[w_next]);
+      if (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        op = w_queue.pop_front();
+        op.addr = aw_queue.pop_front();
+        b_expected.push_back(model_write(op));
+        refused += int'(b_expected[$] != AxiRespOkay);
+        write_now = 1'b1;
+      end
+      pairs += int'(write_now && ar_fire);
+      if (aw_fire) aw_next++;
+      if (w_fire) w_next++;
+      if (ar_fire) ar_next++;
+
+      // inputs for the next edge, each valid held until it transfers
+      @(negedge clk);
+      if (!drive_req.aw_valid || aw_fire)
+        drive_req.aw_valid = aw_next < Accesses && $urandom_range(2) == 0;
+      if (!drive_req.w_valid || w_fire)
+        drive_req.w_valid = w_next < Accesses && $urandom_range(2) == 0;
+      if (!drive_req.ar_valid || ar_fire)
+        drive_req.ar_valid = ar_next < Accesses && $urandom_range(2) == 0;
+      if (aw_next < Accesses) drive_req.aw_addr = write_ops[aw_next].addr;
+      if (w_next < Accesses) begin
+        drive_req.w_data = write_ops[w_next].data;
+        drive_req.w_strb = write_ops[w_next].strb;
+      end
+      if (ar_next < Accesses) drive_req.ar_addr = read_ops[ar_next];
+      drive_req.b_ready = $urandom_range(3) == 0;
+      drive_req.r_ready = $urandom_range(3) == 0;
+    end
+    drive_req = '0;
+    @(negedge clk);
+    if (b_count != Accesses || r_count != Accesses)
+      fail($sformatf(
+           "traffic ended with %0d of %0d writes and %0d of %0d reads answered",
+           b_count,
+           Accesses,
+           r_count,
+           Accesses
+           ));
+    $display("bus_timing: %0d writes (%0d refused), %0d reads, %0d %s, %0d %s", b_count, refused,
+             r_count, held_offers, "cycles offered against a held response", pairs,
+             "reads taken with a write");
+    $display("bus_timing: port outputs moved between edges in %0d of %0d cycles",
+             moved_cycles - moved_before, cycle - cycles_before);
+    drive_on = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -769,6 +1151,10 @@ module tb_ldpc_top;
       rst_n = 1'b1;
       partial_writes();
       if (failures == 0) $display("PASS partial writes");
+    end else if (test == "bus_timing") begin
+      rst_n = 1'b1;
+      bus_timing();
+      if (failures == 0) $display("PASS bus timing");
     end else begin
       if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "FAIL no +CASE_DIR");
       read_packets();

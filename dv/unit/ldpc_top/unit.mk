@@ -19,9 +19,9 @@ CASE_GEN := dv/unit/ldpc_top/gen_top_cases.py dv/unit/ldpc_decode/gen_decode_cas
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-IMPURE -x-assign unique \
           -x-initial unique -CFLAGS -O0
 
-.PHONY: all run run-32 run-384 run-wstrb run-macros run-macros-384
+.PHONY: all run run-32 run-384 run-wstrb run-bus run-macros run-macros-384
 all: run
-run: run-32 run-384 run-wstrb run-macros
+run: run-32 run-384 run-wstrb run-bus run-macros
 
 run-32: $(BUILD)/z32/Vtb_ldpc_top $(BUILD)/cases32/packets.txt
 	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +CASE_DIR=$(BUILD)/cases32 \
@@ -33,6 +33,11 @@ run-384: $(BUILD)/z384/Vtb_ldpc_top $(BUILD)/cases384/packets.txt
 run-wstrb: $(BUILD)/z32/Vtb_ldpc_top
 	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +TEST=partial_writes \
 	    $(call coverage_file,ldpc_top_wstrb)
+
+# register port inputs driven at falling edges, with held responses
+run-bus: $(BUILD)/z32/Vtb_ldpc_top
+	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +TEST=bus_timing \
+	    $(call coverage_file,ldpc_top_bus)
 
 # the ASAP7 macro tiling of the RAM wrappers, on the macro models
 run-macros: $(BUILD)/m32/Vtb_ldpc_top $(BUILD)/cases32/packets.txt
