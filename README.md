@@ -137,6 +137,8 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Cholesky interval | back to back, 96 vectors in 35 jobs, and 64 vectors with a job switch at every vector | 8.0000 and 8.0000 cycles per vector | 8 | `make test-unit-chol` |
 | K-best interval | K 16 at QPSK, 64-QAM and 256-QAM, 64 back-to-back vectors each | 8.00, 8.00, 16.00 cycles per vector | 8, 8, 16 | `make test-unit-tree` |
 | Prep interval | Nr 16, Nt 4 | 111.0 cycles per tile | 128 | `make test-unit-prep` |
+| Register port outputs between clock edges | every test of `unit:csr`, request inputs changed after the edge or at the falling edge, among them 16 writes and 16 reads with responses held 4 to 16 cycles and 150 of each with random gaps and holds of up to 12 cycles | no output moved in 12,663 cycles | none ("External Interface", section 10.2) | `make test-unit-csr` |
+| Register accesses back to back | one channel at a time, responses taken at once, 60 cycles | 20 writes, 20 reads | one every three cycles per channel | `make test-unit-csr` |
 | Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,049 of 2,091 points) | 90 % | `make coverage` |
 | Branch coverage of `rtl/` | the same data | 98.7 % (1,405 of 1,424 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
@@ -315,7 +317,9 @@ the run that printed it.
 | mzd_tree_stage, level 0 alone | 120,317 | 15,013 | 662 | `make synth SYNTH_TOP=mzd_tree_stage` |
 | mzd_build, `1_4_4_1` corner | 1,718,923 | 235,736 | 632 | `make synth SYNTH_BUILD=1_4_4_1` |
 
-The rows of mzd_sched, mzd_csr and mzd_llr read the current RTL. Every other
+The rows of mzd_sched and mzd_llr read the current RTL, and the row of
+mzd_csr the RTL before its readies were gated by the held responses alone.
+Every other
 row was synthesized from older RTL than the parts above, and each of its
 units has changed since, if only by added resets or the version fields of the
 ID register. The worst path of mzd_csr runs from `cell_state_i` to
@@ -470,7 +474,8 @@ close. The hold slack of each corner covers every endpoint, and the output
 hold columns give the worst hold slack at an output port alone.
 
 The table lists the layout runs of the current RTL and SDC, each printed by
-`syn/pnr_report.py` at the end of the command in its first column. Run time
+`syn/pnr_report.py` at the end of the command in its first column. The run of
+mzd_csr predates the last change of its register readies. Run time
 is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
 resident set of one process of the run, as `/usr/bin/time -v` printed it.
 Simulations, syntheses or other layout runs shared the machine during every
@@ -731,6 +736,7 @@ which runs the ZMAX 32 build only. The table lists what they measured.
 | Top level | 24 packets per build: every error between good blocks, with its STATUS bit, DISCARDED and interrupt checked as its status leaves, offset and iteration cap changed while the previous payload streams in, and every row of the register table. 66 more in the ZMAX 32 build: CTRL.ENABLE cleared under traffic, a 6,000-cycle output stall with the input busy, both graphs at all 23 lifting sizes up to 32, a reset while a bank fills, decodes and drains, each followed by traffic, and five blocks for cover points (rv 0 from a buffer below N, a clean first iteration, a CRC failure of each type) | every output beat, counter and register equal, no port ready or valid in reset or in the two synchronizer cycles, the first access after each reset served | equal | `make test-unit-ldpc_top` |
 | Top level on the macro models | the 90 packets of the ZMAX 32 build, with `MZD_ASAP7_MACROS` defined and the models of `dv/models` | every output beat, counter and register equal | equal | `make test-unit-ldpc_top` |
 | Partial writes | every writable register written with the strobe of byte 0 low, then with byte 0 alone | a byte without its strobe keeps its value, a W1C bit without its strobe stays set | see the run below | `make test-unit-ldpc_top` |
+| Register port timing | ZMAX 32 build, every request input changed at a falling edge: AW alone then W, responses held then BREADY and RREADY raised, AW, W and AR together, 60 cycles back to back per channel, then 400 random writes and 400 random reads against a register model with responses held at random | no output moved between edges in 2,467 cycles of random traffic or in the steps before, 30 writes and 30 reads back to back, every response equal to the model | no output moves between edges, one access every two cycles per channel ("LDPC Decoder: Interface", section 6.3) | `make test-unit-ldpc_top` |
 | Block errors, bit-true / float, BG1 Z 32 m 46 E 2,112 (rate 1/3) | BPSK over AWGN, Es/N0 -3.8 / -3.6 / -3.4 dB, 600 / 1,200 / 4,000 blocks, 8 iterations with early termination, channel LLRs with a gain of 2 and OFFSET 4 | 215/208, 178/181, 155/165 | at most 1.1 x float, at least 100 float errors | `make test-unit-ldpc_accuracy` |
 | Block errors, bit-true / float, BG1 Z 32 m 4 E 768 (rate 11/12) | the same at 3.8 / 4.1 / 4.4 dB, 600 / 1,200 / 3,000 blocks | 263/266, 224/230, 168/158 | the same | `make test-unit-ldpc_accuracy` |
 | Block errors, bit-true / float, BG2 Z 32 m 42 E 1,600 (rate 1/5) | the same at -6.3 / -6.0 / -5.7 dB, 600 / 1,200 / 4,000 blocks | 253/241, 206/210, 217/200 | the same | `make test-unit-ldpc_accuracy` |
@@ -874,7 +880,7 @@ figure.
 
 | Target | Best figure in 1.0 | Make target |
 |---|---|---|
-| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,544,403 cells, worst slack 490.0 ps before placement. Closed at both corners on the current RTL and SDC: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
+| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,544,403 cells, worst slack 490.0 ps before placement. Closed at both corners on the current SDC: mzd_csr (on the RTL before the last change of its readies), mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
 | The worked example of the reference document reproduced from its printed H and y | The printed MMSE outputs and the order 3, 1, 2, 4 are reproduced only with two signs of the printed inputs inverted, and `unit:order/run-printed` fails | `make test-unit-order` |
 | Gate-level simulation of the released RTL | Not run on the 1.0 RTL. The last netlist of the `1_4_4_1` build, from earlier RTL, passed `smoke_qpsk_short` (28 records) | `make gatesim` |
 | `.ci/run` within half an hour | 1,779 s (29 min 39 s) on six cores and 3,802 s (63 min) on two, all stages passed | `.ci/run` |
@@ -906,7 +912,7 @@ yet built or a weakness that a test or a reading found.
 - The design is large. The K-best tree is 1,009,921 cells per engine in `make synth`, against about 1.4 million before its stages were reduced. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop. The sort network kept in the stage costs 6 % more cells than the sort it replaced.
 - mzd_llr meets timing alone by 274.7 ps before placement (`make synth SYNTH_TOP=mzd_llr`). The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the same engine. Only its reduced build (1 cell, K_MAX 4, 1 engine) is laid out, and it closes with 875.4 ps of setup slack at WC, so the margin of the default unit after placement is not known.
 - The drain of mzd_llr takes the scheduler's flush pulse unregistered, only to cancel a record that it selected in the cycle of the scheduler's check, and registered one cycle later for everything else. This relies on the pulse following the check by exactly one cycle. A register added on that path would let a record be cut again, which the assertions `a_flush_idle` of mzd_llr and `a_port_record` of mzd_llr_drain would report in simulation.
-- The readies AWREADY, WREADY and ARREADY of mzd_csr follow BREADY and RREADY in the cycle a held response transfers, so each channel takes one access every two cycles. That puts a gate between those inputs and the readies, a path from port to port, which the layout of mzd_csr closes with the port budgets on both sides.
+- The readies AWREADY, WREADY and ARREADY of mzd_csr are low while the response of their channel is valid, including the cycle in which it transfers, so each channel of the detector's register port takes one access every three cycles with its responses taken at once. The synthesis and layout rows of mzd_csr come from earlier RTL, whose readies followed BREADY and RREADY within a cycle, and were not run again.
 - The formal proofs of `doc/verification.rst` run at two or three cells. The whole-unit scheduler proof stays bounded at 17 and 20 cycles; its commit, context and slot properties are proved without a bound on the scheduler's parts (retire, stream, slots and the links between them), whose assumptions on one another form a circle that is argued in the document and not checked by a tool. The drain proof shows that no record is skipped, repeated or cut, but not that every committed record is sent in the end. The harnesses read internal signals (section 5 of the document), so renaming one breaks them.
 - The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) leaves out the cycles in which an engine holds the selected job or a job or read handshake, and counts every other cycle. It is proved at two and three cells with weights fixed for the run. A cell whose own context is in prep is not eligible, so the bound says nothing about how long prep takes.
 - `top:fairness_paced_tile33` fails and is listed in `dv/known_failures.txt`. With cells 0 to 2 on tiles of 256 vectors and cell 3 on tiles of 33, cell 3 reaches 1,055 records in 22 windows of 8,192 records that start within the first 330 records, against the limit of 1,044 ("Input and Scheduling", section 2.8). The jobs are issued with exact shares: counted in issue order, every window holds the share. The records leave in another order because a job goes to the lowest-numbered engine with room, so the 31-vector job that follows a 1-vector job of cell 3 can wait behind a 32-vector job while a later job of cell 0 overtakes it. A copy of the scheduler that chose the engine with the least estimated work and held a job while a busier engine had room gave 1,044, exactly on the limit, but lost 4 engine cycles to a prep wait in `top:prep_bound_cell`, whose target is 0, so it was not taken.
@@ -932,7 +938,7 @@ yet built or a weakness that a test or a reading found.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record. Elaboration checks next to every read and write-back hold the stages to these ranges (section 5.2 of `doc/datapath.rst`), but a read that `record_live` leaves out goes unnoticed while another read of the same entry keeps the range open, and the Verilator simulation builds only warn when a check fails.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
-- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 490.0 ps before placement) and by the layouts of single units and blocks. mzd_sched, mzd_ingress and mzd_csr close at full size, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 22.9 and 22.5 GB, so each needs the machine nearly to itself.
+- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 490.0 ps before placement) and by the layouts of single units and blocks. mzd_sched and mzd_ingress close at full size, as did mzd_csr before the last change of its readies, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 22.9 and 22.5 GB, so each needs the machine nearly to itself.
 - `make gatesim` runs the short case `smoke_qpsk_short` (28 records). The 110-record case `smoke_qpsk_small` has not run to its end on a netlist with the resets: it matched its first 20 records and was stopped at cycle 1,998, and a whole run would take about three hours at the measured speed. The area-script netlist of the build cannot be compiled by Icarus in this machine's 23 GB. The resets of `mzd_prep_solve`, `mzd_sched_slots` and `mzd_order` guard against a hazard that was found by reading and not seen in a simulation.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
