@@ -110,19 +110,19 @@ fi
 
 units=()
 tops=()
-declare -A corner_job
+declare -A shared_job
 for id in "$@"; do
   case "$id" in
     top:*) tops+=("$id") ;;
-    corner:*)
-      # tests of one corner share its build folder, so they run in turn as one job
-      corner="${id#corner:}"
-      corner="${corner%%/*}"
-      if [ -z "${corner_job[$corner]:-}" ]; then
-        corner_job[$corner]=${#units[@]}
+    corner:* | unit:*)
+      # tests of one corner or of one unit share its build folder, so they run
+      # in turn as one job
+      folder="${id%%/*}"
+      if [ -z "${shared_job[$folder]:-}" ]; then
+        shared_job[$folder]=${#units[@]}
         units+=("$id")
       else
-        units[${corner_job[$corner]}]+=" $id"
+        units[${shared_job[$folder]}]+=" $id"
       fi
       ;;
     *) units+=("$id") ;;
