@@ -25,13 +25,15 @@ TB_SOURCES = dv/tb/mzd_axis_src_bfm.sv \
              dv/tb/tb_cover.sv \
              dv/tb/mzd_axis_sink_bfm.sv \
              dv/tb/mzd_axil_bfm.sv \
+             dv/tb/tb_axil_timing.sv \
              dv/tb/tb_idle_monitor.sv \
              dv/tb/tb_top.sv
 
 TB_INCLUDES = dv/tb/tb_tests_multi.svh \
               dv/tb/tb_tests_fault.svh \
               dv/tb/tb_tests_cover.svh \
-              dv/tb/tb_tests_range.svh
+              dv/tb/tb_tests_range.svh \
+              dv/tb/tb_tests_regs.svh
 
 # multi-cell, recovery and measurement tests
 MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
@@ -72,8 +74,13 @@ $(SIM): $(TB_SOURCES) $(TB_INCLUDES) $(FLIST) $(shell sed -n 's/^\([^-+#].*\.sv\
 	$(MAKE) -C $(BUILD)/obj -j $(JOBS) -f Vtb_top.mk -f $(CURDIR)/dv/tb/tb_opt.mk \
 	    OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 VM_PARALLEL_BUILDS=1 Vtb_top
 
+# tests of the register port alone
+CASELESS_TESTS = regs_no_comb_path
+
 cases:
+ifeq ($(filter $(TEST),$(CASELESS_TESTS)),)
 	$(PYTHON) dv/model/mzd_cases.py --case $(TEST) --out $(CASE_DIR)
+endif
 
 # accuracy_<mod> tests dump the records that this target scores
 accuracy: run

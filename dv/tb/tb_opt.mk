@@ -9,3 +9,5 @@ Vtb_top_tb_top%.o: override OPT_FAST := -O0
 Vtb_top_tb_top%.o: override VK_PCH_I_FAST := -include Vtb_top__pch.h
 Vtb_top_mzd_axi%.o: override OPT_FAST := -O0
 Vtb_top_mzd_axi%.o: override VK_PCH_I_FAST := -include Vtb_top__pch.h
+Vtb_top_tb_axil%.o: override OPT_FAST := -O0
+Vtb_top_tb_axil%.o: override VK_PCH_I_FAST := -include Vtb_top__pch.h

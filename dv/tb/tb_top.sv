@@ -71,6 +71,7 @@ module tb_top;
   mzd_dcredit_req_t  dcredit_req;
   mzd_dcredit_rsp_t  dcredit_rsp;
   mzd_axil_req_t     axil_req;
+  mzd_axil_req_t     axil_bfm_req;
   mzd_axil_rsp_t     axil_rsp;
   logic              irq;
 
@@ -117,8 +118,22 @@ module tb_top;
   mzd_axil_bfm u_axil (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .req_o (axil_req),
+      .req_o (axil_bfm_req),
       .rsp_i (axil_rsp)
+  );
+
+  // passes the bus model through until a register timing test takes the port
+  tb_axil_timing #(
+      .req_t     (mzd_axil_req_t),
+      .rsp_t     (mzd_axil_rsp_t),
+      .WriteFirst(1'b1),
+      .JointWrite(1'b0)
+  ) u_regs (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .bfm_req_i(axil_bfm_req),
+      .req_o    (axil_req),
+      .rsp_i    (axil_rsp)
   );
 
   tb_idle_monitor #(
@@ -598,6 +613,7 @@ module tb_top;
   `include "tb_tests_fault.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_range.svh"
+  `include "tb_tests_regs.svh"
 
   initial begin
     int seed;
@@ -619,6 +635,7 @@ module tb_top;
       "isolation_format", "isolation_pivot", "order_256qam", "flush_credit_hold":
       run_fault_test(test_name);
       "cover_points": test_cover_points();
+      "regs_no_comb_path": test_regs_no_comb_path();
       "llr_saturated", "flush_drain", "accuracy_16qam_seed2120", "accuracy_16qam_seed2126",
       "accuracy_64qam_seed2164":
       run_range_test(test_name);
