@@ -53,6 +53,7 @@ module tb_ldpc_top;
   mzd_ldpc_axis_out_req_t out_req;
   mzd_ldpc_axis_out_rsp_t out_rsp;
   mzd_ldpc_axil_req_t     axil_req;
+  mzd_ldpc_axil_req_t     axil_bfm_req;
   mzd_ldpc_axil_rsp_t     axil_rsp;
   logic                   irq;
 
@@ -76,8 +77,23 @@ module tb_ldpc_top;
   ) u_axil (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .req_o (axil_req),
+      .req_o (axil_bfm_req),
       .rsp_i (axil_rsp)
+  );
+
+  // passes the bus model through until the register timing test takes the port
+  tb_axil_timing #(
+      .req_t      (mzd_ldpc_axil_req_t),
+      .rsp_t      (mzd_ldpc_axil_rsp_t),
+      .WriteFirst (1'b0),
+      .JointWrite (1'b1),
+      .ProtIgnored(1'b1)
+  ) u_regs (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .bfm_req_i(axil_bfm_req),
+      .req_o    (axil_req),
+      .rsp_i    (axil_rsp)
   );
 
   tb_ldpc_cover #(
@@ -751,6 +767,48 @@ module tb_ldpc_top;
   endtask
 
   // ===========================================================================
+  // Register port timing and access order
+  // ===========================================================================
+  localparam int unsigned RegsRandomCycles = 20_000;
+
+  task automatic regs_no_comb_path();
+    logic [AxilAddrW-1:0] unmapped[4] = '{12'h01C, 12'h030, 12'h100, 12'hFFC};
+    phase = "register port timing";
+    u_regs.add_rw(AxilAddrW'(RegOffset), OffsetMask, OffsetReset, 0, '1, OffsetMask);
+    u_regs.add_rw(AxilAddrW'(RegCtrl), CtrlEnable, 0, 0, '1, CtrlEnable);
+    u_regs.add_rw(AxilAddrW'(RegIterCap), IterCapMask, IterCapReset, 1, IterCapMask, IterCapMask);
+    u_regs.add_rw(AxilAddrW'(RegStatus), 0, 0, 0, '1, StatusAll);
+    u_regs.add_rw(AxilAddrW'(RegIrqEnable), StatusAll, 0, 0, '1, StatusAll);
+    u_regs.add_ro(AxilAddrW'(RegId), IdValue);
+    u_regs.add_ro(AxilAddrW'(RegBuild), ZMax);
+    u_regs.add_ro(AxilAddrW'(RegBlocks), 0);
+    u_regs.add_ro(AxilAddrW'(RegFailed), 0);
+    u_regs.add_ro(AxilAddrW'(RegIterations), 0);
+    u_regs.add_ro(AxilAddrW'(RegDiscarded), 0);
+    foreach (unmapped[index]) u_regs.add_unmapped(unmapped[index]);
+
+    u_regs.start();
+    u_regs.directed(AxilAddrW'(RegOffset), 32'hA5C3_1E6D);
+    u_regs.random_traffic(RegsRandomCycles);
+    u_regs.stop();
+    u_regs.summary();
+
+    reg_expect(AxilAddrW'(RegOffset), u_regs.value_of(AxilAddrW'(RegOffset)),
+               "OFFSET after the traffic", OffsetMask);
+    reg_expect(AxilAddrW'(RegIterCap), u_regs.value_of(AxilAddrW'(RegIterCap)),
+               "ITER_CAP after the traffic", IterCapMask);
+    if (u_regs.moved_cycles != 0) begin
+      fail($sformatf(
+           "register port outputs moved between clock edges in %0d cycles (%0d of %0d probes)",
+           u_regs.moved_cycles,
+           u_regs.probes_moved,
+           u_regs.probes
+           ));
+    end
+    if (u_regs.errors != 0) fail($sformatf("%0d register access errors", u_regs.errors));
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -769,6 +827,11 @@ module tb_ldpc_top;
       rst_n = 1'b1;
       partial_writes();
       if (failures == 0) $display("PASS partial writes");
+    end else if (test == "regs_no_comb_path") begin
+      rst_n = 1'b1;
+      repeat (20) @(negedge clk);
+      regs_no_comb_path();
+      if (failures == 0) $display("PASS register port timing");
     end else begin
       if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "FAIL no +CASE_DIR");
       read_packets();

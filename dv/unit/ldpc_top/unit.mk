@@ -9,8 +9,8 @@ JOBS   ?= $(shell nproc)
 
 TOP_RTL  := $(shell grep -v '^\#' rtl/mzd_ldpc.f)
 # the bus model is shared with the detector and takes its widths from mzd_pkg
-TOP_TB   := rtl/pkg/mzd_pkg.sv dv/tb/mzd_axil_bfm.sv dv/unit/ldpc_top/tb_ldpc_cover.sv \
-            dv/unit/ldpc_top/tb_ldpc_top.sv
+TOP_TB   := rtl/pkg/mzd_pkg.sv dv/tb/mzd_axil_bfm.sv dv/tb/tb_axil_timing.sv \
+            dv/unit/ldpc_top/tb_ldpc_cover.sv dv/unit/ldpc_top/tb_ldpc_top.sv
 MACRO_MODELS := $(wildcard dv/models/*.sv)
 CASE_GEN := dv/unit/ldpc_top/gen_top_cases.py dv/unit/ldpc_decode/gen_decode_cases.py \
             dv/model/ldpc_model.py
@@ -19,7 +19,7 @@ CASE_GEN := dv/unit/ldpc_top/gen_top_cases.py dv/unit/ldpc_decode/gen_decode_cas
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-IMPURE -x-assign unique \
           -x-initial unique -CFLAGS -O0
 
-.PHONY: all run run-32 run-384 run-wstrb run-macros run-macros-384
+.PHONY: all run run-32 run-384 run-wstrb run-macros run-macros-384 run-regs
 all: run
 run: run-32 run-384 run-wstrb run-macros
 
@@ -33,6 +33,11 @@ run-384: $(BUILD)/z384/Vtb_ldpc_top $(BUILD)/cases384/packets.txt
 run-wstrb: $(BUILD)/z32/Vtb_ldpc_top
 	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +TEST=partial_writes \
 	    $(call coverage_file,ldpc_top_wstrb)
+
+# register port timing and access order, a test of its own in make test
+run-regs: $(BUILD)/z32/Vtb_ldpc_top
+	$(BUILD)/z32/Vtb_ldpc_top +verilator+rand+reset+2 +verilator+seed+12 +TEST=regs_no_comb_path \
+	    $(call coverage_file,ldpc_top_regs)
 
 # the ASAP7 macro tiling of the RAM wrappers, on the macro models
 run-macros: $(BUILD)/m32/Vtb_ldpc_top $(BUILD)/cases32/packets.txt
