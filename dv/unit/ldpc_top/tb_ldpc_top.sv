@@ -92,7 +92,7 @@ module tb_ldpc_top;
       .req_t      (mzd_ldpc_axil_req_t),
       .rsp_t      (mzd_ldpc_axil_rsp_t),
       .WriteFirst (1'b0),
-      .JointWrite (1'b1),
+      .JointWrite (1'b0),
       .ProtIgnored(1'b1)
   ) u_regs (
       .clk_i    (clk),
