@@ -45,6 +45,8 @@ module mzd_sched_retire
   localparam int unsigned JobCntW = $clog2(JobDepth + 1);
   localparam int unsigned RefDepth = 8;
   localparam int unsigned RefCntW = $clog2(RefDepth + 1);
+  localparam int unsigned OrderDepth = NumCells * JobDepth;
+  localparam int unsigned OrderCntW = $clog2(OrderDepth + 1);
   localparam int unsigned StallLag = 4;
 
   typedef struct packed {
@@ -135,17 +137,42 @@ module mzd_sched_retire
   end
 
   // ===========================================================================
+  // Dispatch order
+  // ===========================================================================
+
+  // Every uncommitted job holds one entry, so the FIFO never fills before the
+  // job FIFOs do. A cell restarts only without jobs and so without entries.
+  logic                 order_space;
+  logic                 order_valid;
+  logic [ CellIdxW-1:0] order_cell;
+  logic [OrderCntW-1:0] order_count;
+  logic                 commit_any;
+
+  mzd_fifo #(
+      .data_t(logic [CellIdxW-1:0]),
+      .Depth (OrderDepth)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (dispatch_valid_i),
+      .in_data_i  (dispatch_index),
+      .in_ready_o (order_space),
+      .out_valid_o(order_valid),
+      .out_data_o (order_cell),
+      .out_ready_i(commit_any),
+      .count_o    (order_count)
+  );
+
+  // ===========================================================================
   // Release and commit picks
   // ===========================================================================
 
   logic [NumCells-1:0] release_want;
-  logic [NumCells-1:0] commit_want;
   logic                release_any;
-  logic                commit_any;
   logic [CellIdxW-1:0] release_pick;
   logic [CellIdxW-1:0] commit_pick;
   logic [NumCells-1:0] unused_release_grant;
-  logic [NumCells-1:0] unused_commit_grant;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
@@ -153,9 +180,15 @@ module mzd_sched_retire
       jobs_empty_o[c] = count_q[c] == '0;
       unreleased_o[c] = unreleased_q[c] != '0 || recent_q[c] != '0;
       release_want[c] = !jobs_empty_o[c] && read_done_q[c][head_q[c]] && !released_q[c][head_q[c]];
-      commit_want[c]  = !jobs_empty_o[c] && released_q[c][head_q[c]] && rec_done_q[c][head_q[c]];
     end
   end
+
+  // The oldest job of all cells is the head job of the cell at the front of
+  // the order. It waits only for its engine and its release, never for the
+  // drain, so holding younger jobs behind it cannot deadlock.
+  assign commit_pick = order_cell;
+  assign commit_any  = order_valid && !jobs_empty_o[commit_pick]
+      && released_q[commit_pick][head_q[commit_pick]] && rec_done_q[commit_pick][head_q[commit_pick]];
 
   mzd_rr_arb #(
       .Width(NumCells)
@@ -167,18 +200,6 @@ module mzd_sched_retire
       .valid_o  (release_any),
       .grant_o  (unused_release_grant),
       .index_o  (release_pick)
-  );
-
-  mzd_rr_arb #(
-      .Width(NumCells)
-  ) u_commit_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (commit_want),
-      .advance_i(1'b1),
-      .valid_o  (commit_any),
-      .grant_o  (unused_commit_grant),
-      .index_o  (commit_pick)
   );
 
   // ===========================================================================
@@ -295,6 +316,25 @@ module mzd_sched_retire
   a_push_not_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dispatch_valid_i |-> !jobs_full_o[dispatch_index] && engine_space_o[dispatch_engine_i]);
+
+  function automatic int unsigned jobs_held();
+    int unsigned total;
+    total = 0;
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      total += int'(count_q[c]);
+    end
+    return total;
+  endfunction
+
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid_i |-> order_space);
+
+  a_order_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(order_count) == jobs_held());
+
+  a_order_front_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      order_valid |-> int'(order_cell) < NumCells && !jobs_empty_o[order_cell]);
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine_assert
     a_read_done_expected :

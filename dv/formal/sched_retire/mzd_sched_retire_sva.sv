@@ -48,11 +48,13 @@ module mzd_sched_retire_sva
   int   released_q [  NumCells];
   int   read_refs_q[NumEngines] [$];
   int   rec_refs_q [NumEngines] [$];
+  int   order_q    [         $];
   int   next_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       jobs_q.delete();
+      order_q.delete();
       for (int c = 0; c < NumCells; c++) begin
         cell_jobs_q[c].delete();
         released_q[c] <= 0;
@@ -72,6 +74,7 @@ module mzd_sched_retire_sva
         job.rec_done      = 0;
         jobs_q[next_id_q] = job;
         cell_jobs_q[int'(dispatch_cell_i)].push_back(next_id_q);
+        order_q.push_back(next_id_q);
         read_refs_q[int'(dispatch_engine_i)].push_back(next_id_q);
         rec_refs_q[int'(dispatch_engine_i)].push_back(next_id_q);
         next_id_q <= next_id_q + 1;
@@ -96,11 +99,22 @@ module mzd_sched_retire_sva
       end
       if (commit_valid_o && int'(commit_cell_o) < NumCells
           && cell_jobs_q[int'(commit_cell_o)].size() != 0) begin
-        jobs_q.delete(cell_jobs_q[int'(commit_cell_o)].pop_front());
+        int id;
+        id = cell_jobs_q[int'(commit_cell_o)].pop_front();
+        jobs_q.delete(id);
+        foreach (order_q[i]) begin
+          if (order_q[i] == id) begin
+            order_q.delete(i);
+            break;
+          end
+        end
       end
 
       for (int c = 0; c < NumCells; c++) begin
         if (cell_reset_i[c]) begin
+          foreach (cell_jobs_q[c][k]) begin
+            order_q = order_q.find(id) with (id != cell_jobs_q[c][k]);
+          end
           cell_jobs_q[c].delete();
           released_q[c] <= 0;
         end
@@ -114,6 +128,7 @@ module mzd_sched_retire_sva
 
   logic                  release_ok;
   logic                  commit_ok;
+  logic                  commit_oldest;
   logic [  NumCells-1:0] empty_ok;
   logic [NumEngines-1:0] read_open;
   logic [NumEngines-1:0] record_ready;
@@ -137,6 +152,12 @@ module mzd_sched_retire_sva
       commit_ok = job.rec_done && job.rec_beats == commit_beats_o;
     end
 
+    // the job committed is the oldest uncommitted job of all cells
+    commit_oldest = 1'b0;
+    if (cell_index < NumCells && cell_jobs_q[cell_index].size() != 0 && order_q.size() != 0) begin
+      commit_oldest = order_q[0] == cell_jobs_q[cell_index][0];
+    end
+
     for (int c = 0; c < NumCells; c++) begin
       empty_ok[c] = cell_jobs_q[c].size() == int'(commit_valid_o && int'(commit_cell_o) == c);
     end
@@ -156,6 +177,9 @@ module mzd_sched_retire_sva
 
   a_commit_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_o |-> commit_ok);
+
+  a_commit_dispatch_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_o |-> commit_oldest);
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     a_empty_all_committed :

@@ -211,6 +211,42 @@ module sched_retire_formal
       .expect_records_o(expect_records_q)
   );
 
+  // Jobs of all cells not yet committed, and how many of them the tracked job
+  // found ahead of it. A cell restarts only with no jobs, so neither count
+  // changes at a restart.
+  logic [4:0] all_uncommitted_q;
+  logic [4:0] global_ahead_q;
+  logic       held_behind_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      all_uncommitted_q <= '0;
+      global_ahead_q    <= '0;
+    end else begin
+      all_uncommitted_q <= all_uncommitted_q + 5'(dispatch_valid_i) - 5'(commit_valid);
+      if (tracked_picked) begin
+        global_ahead_q <= all_uncommitted_q - 5'(commit_valid);
+      end else if (tracking_q && commit_valid && global_ahead_q != '0) begin
+        global_ahead_q <= global_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  // a later job of the other cell was ready to commit while the tracked job
+  // was the oldest
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_behind_q <= 1'b0;
+    end else if (tracked_picked) begin
+      held_behind_q <= 1'b0;
+    end else if (tracking_q && global_ahead_q == '0 && tracked_cell_q < CellW'(NumCells)
+                 && u_dut.count_q[!tracked_cell_q[0]] != '0
+                 && u_dut.released_q[!tracked_cell_q[0]][u_dut.head_q[!tracked_cell_q[0]]]
+                 && u_dut.rec_done_q[!tracked_cell_q[0]][u_dut.head_q[!tracked_cell_q[0]]]) begin
+      held_behind_q <= 1'b1;
+    end
+  end
+
   // commits of the cell, and the reference place of the tracked job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,6 +289,13 @@ module sched_retire_formal
     if (live && tracking_q && tracked_commit && commit_ahead_q == '0) begin
       a_commit_in_order : assert (released_q && records_seen_q);
       a_commit_beats : assert (commit_beats == expect_records_q);
+    end
+
+    // the tracked job is committed after every job issued before it, of any
+    // cell, and before every job issued after it
+    if (live && tracking_q && commit_valid) begin
+      a_commit_dispatch_order :
+      assert ((global_ahead_q == '0) == (tracked_commit && commit_ahead_q == '0));
     end
 
     // an empty job FIFO means every issued job is committed or leaving now
@@ -319,6 +362,38 @@ module sched_retire_formal
   logic           tracked_leaving;
   logic     [3:0] release_wait;
   job_ref_t       tracked_ref;
+
+  // dispatch order FIFO by storage position
+  logic     [3:0] order_ptr;
+  logic     [3:0] order_wr_ptr;
+  logic     [4:0] order_count;
+  logic     [4:0] order_cell1;
+  logic     [4:0] global_offset;
+  logic     [3:0] cell_before;
+  logic           order_tracked;
+
+  always_comb begin
+    order_ptr     = u_dut.u_order.read_ptr_q;
+    order_wr_ptr  = u_dut.u_order.write_ptr_q;
+    order_count   = u_dut.u_order.count_q;
+    global_offset = global_ahead_q - 5'(commit_valid);
+    order_cell1   = '0;
+    cell_before   = '0;
+    order_tracked = 1'b0;
+    for (int p = 0; p < 16; p++) begin
+      logic [3:0] slot;
+      slot = order_ptr + 4'(p);
+      if (5'(p) < order_count && u_dut.u_order.storage_q[slot] == 1'b1) begin
+        order_cell1 = order_cell1 + 1'b1;
+      end
+      if (5'(p) < global_offset && u_dut.u_order.storage_q[slot] == tracked_cell_q[0]) begin
+        cell_before = cell_before + 1'b1;
+      end
+      if (5'(p) == global_offset) begin
+        order_tracked = u_dut.u_order.storage_q[slot] == tracked_cell_q[0];
+      end
+    end
+  end
 
   always_comb begin
     tracked_offset = commit_ahead_q - 4'(tracked_commit);
@@ -388,6 +463,12 @@ module sched_retire_formal
         end
       end
 
+      // dispatch order: one entry per job held, in each cell's order
+      i_order_window :
+      assert (order_count <= 5'd16 && order_wr_ptr == order_ptr + order_count[3:0]
+          && order_count == 5'(count[0]) + 5'(count[1]) && order_cell1 == 5'(count[1])
+          && all_uncommitted_q == order_count + 5'(commit_valid));
+
       // tracked cell counters
       if (tracked_cell_q < CellW'(NumCells)) begin
         i_tracked_counts :
@@ -401,10 +482,14 @@ module sched_retire_formal
       // the tracked job in its cell's window and in its engine's references
       if (tracking_q && tracked_leaving) begin
         i_leaving :
-        assert (released_q && records_seen_q && release_ahead_q == '0 && !tracked_release);
+        assert (released_q && records_seen_q && release_ahead_q == '0 && !tracked_release
+            && global_ahead_q == '0);
       end
       if (tracking_q && !tracked_leaving) begin
         i_tracked_window : assert (tracked_offset < count[tracked_cell_q[0]]);
+        i_tracked_order :
+        assert (global_offset < order_count && order_tracked && cell_before == tracked_offset
+            && global_ahead_q >= 5'(commit_valid));
         i_tracked_beats :
         assert (
             u_dut.release_beats_q[tracked_cell_q[0]][tracked_index] == expect_release_q
@@ -446,6 +531,8 @@ module sched_retire_formal
       c_commit_tracked : cover (tracking_q && tracked_commit && commit_ahead_q == '0);
       c_commit_wrapped :
       cover (tracking_q && tracked_commit && commit_ahead_q == '0 && commits_q >= 4'd8);
+      c_commit_held_behind :
+      cover (tracking_q && tracked_commit && commit_ahead_q == '0 && held_behind_q);
       c_commit_other_engine :
       cover (tracking_q && tracked_commit && commit_ahead_q == '0
                                      && tracked_engine_q && commits_q != '0);
