@@ -56,6 +56,8 @@ module mzd_llr_drain #(
   localparam int unsigned OutCountW = $clog2(OutDepthBeats + 1);
   localparam int unsigned BusyW = 3;
   localparam int unsigned StatusByte = 5;
+  localparam int unsigned Entries = 2 * NumCells;
+  localparam int unsigned EntryW = $clog2(Entries);
 
   typedef struct packed {
     logic [OutBeatW-1:0]  data;
@@ -86,7 +88,6 @@ module mzd_llr_drain #(
   logic [ NumCells-1:0]                known_q;
   logic [ NumCells-1:0][RecBeatsW-1:0] len_q;
   logic [ NumCells-1:0][    BusyW-1:0] busy_q;
-  logic [    CellW-1:0]                rr_q;
 
   logic                                cur_active_q;
   logic [RecBeatsW-1:0]                cur_left_q;
@@ -99,13 +100,43 @@ module mzd_llr_drain #(
 
   logic                                peek_valid_q;
   logic [    CellW-1:0]                peek_cell_q;
-  logic [    CellW-1:0]                bg_rr_q;
   logic                                bg_wait_q;
 
   logic                                st_valid_q;
   logic [    CellW-1:0]                st_cell_q;
   logic                                st_last_q;
   logic [RecBeatsW-1:0]                st_len_q;
+
+  // ===========================================================================
+  // Commit entries
+  // ===========================================================================
+
+  // Each cell has two entries: the head holds the beats left of its oldest
+  // committed job, the other merges every job committed after it. A commit
+  // that opens an entry makes it the youngest of all, and older_q[a][b] for
+  // a < b tells whether entry a was opened before entry b.
+  logic [ NumCells-1:0][  CommitW-1:0] head_left_q;
+  logic [ NumCells-1:0]                head_slot_q;
+  logic [  Entries-1:0][  Entries-1:0] older_q;
+
+  logic [ NumCells-1:0][   EntryW-1:0] head_entry;
+  logic [ NumCells-1:0][ NumCells-1:0] head_older;
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_entry
+    assign head_entry[c] = EntryW'(2 * c) + EntryW'(head_slot_q[c]);
+  end
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_older
+    for (genvar d = 0; d < NumCells; d++) begin : g_pair
+      if (c < d) begin : g_below
+        assign head_older[c][d] = older_q[head_entry[c]][head_entry[d]];
+      end else if (c > d) begin : g_above
+        assign head_older[c][d] = !older_q[head_entry[d]][head_entry[c]];
+      end else begin : g_self
+        assign head_older[c][d] = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Record heads
@@ -118,6 +149,7 @@ module mzd_llr_drain #(
   logic [ NumCells-1:0]                known_now;
   logic [ NumCells-1:0][RecBeatsW-1:0] len_now;
   logic [ NumCells-1:0]                eligible;
+  logic [ NumCells-1:0]                waiting;
 
   assign peek_beats = RecBeatsW'(mzd_rec_beats(
       peek_rdata_i[8*StatusByte+2+:NtW], peek_rdata_i[8*StatusByte+:BitsAxisW]
@@ -134,6 +166,10 @@ module mzd_llr_drain #(
     assign len_now[c] = known_q[c] ? len_q[c] : peek_beats;
     assign eligible[c]   = alive_q && (committed_q[c] != '0) && known_now[c] &&
         (credit_q[c] >= DcreditW'(len_now[c])) && !urgent_i[first_bank[c]] && !out_flush_i[c];
+
+    // lacks only its head length, whatever its credits
+    assign waiting[c] = alive_q && (committed_q[c] != '0) && !known_now[c] &&
+        !urgent_i[first_bank[c]] && !out_flush_i[c];
   end
 
   // ===========================================================================
@@ -179,23 +215,29 @@ module mzd_llr_drain #(
       (OutCountW + 1)'(OutDepthBeats);
   assign cont = cur_active_q && space && !cancel_record;
 
-  // round robin over cells, one record per turn
+  // The oldest head among eligible and waiting cells is served. While it
+  // waits for its peek no younger cell is selected, which costs one cycle
+  // because its peek goes first.
+  logic [NumCells-1:0] candidate;
+  logic [NumCells-1:0] oldest;
+  logic [NumCells-1:0] pick;
+
   always_comb begin
-    int unsigned c;
-    c         = 0;
-    sel_valid = 1'b0;
-    sel_cell  = '0;
-    for (int i = 1; i <= NumCells; i++) begin
-      c = int'(rr_q) + i;
-      if (c >= NumCells) begin
-        c = c - NumCells;
-      end
-      if (!sel_valid && eligible[c]) begin
-        sel_valid = 1'b1;
-        sel_cell  = CellW'(c);
+    candidate = eligible | waiting;
+    for (int c = 0; c < NumCells; c++) begin
+      oldest[c] = candidate[c];
+      for (int d = 0; d < NumCells; d++) begin
+        if (d != c && candidate[d] && !head_older[c][d]) begin
+          oldest[c] = 1'b0;
+        end
       end
     end
-    sel_valid = sel_valid && !cur_active_q && space;
+    pick     = oldest & eligible;
+    sel_cell = '0;
+    for (int c = 0; c < NumCells; c++) begin
+      sel_cell = sel_cell | (pick[c] ? CellW'(c) : '0);
+    end
+    sel_valid = (pick != '0) && !cur_active_q && space;
   end
 
   assign sel_len        = len_now[sel_cell];
@@ -217,6 +259,7 @@ module mzd_llr_drain #(
   // ===========================================================================
 
   logic [NumCells-1:0] bg_need;
+  logic [NumCells-1:0] bg_pick;
   logic                bg_any;
   logic [   CellW-1:0] bg_cell;
   logic                bg_ok;
@@ -230,20 +273,20 @@ module mzd_llr_drain #(
         !urgent_i[first_bank[c]];
   end
 
+  // oldest head first
   always_comb begin
-    int unsigned c;
-    c       = 0;
-    bg_any  = 1'b0;
+    for (int c = 0; c < NumCells; c++) begin
+      bg_pick[c] = bg_need[c];
+      for (int d = 0; d < NumCells; d++) begin
+        if (d != c && bg_need[d] && !head_older[c][d]) begin
+          bg_pick[c] = 1'b0;
+        end
+      end
+    end
+    bg_any  = bg_need != '0;
     bg_cell = '0;
-    for (int i = 1; i <= NumCells; i++) begin
-      c = int'(bg_rr_q) + i;
-      if (c >= NumCells) begin
-        c = c - NumCells;
-      end
-      if (!bg_any && bg_need[c]) begin
-        bg_any  = 1'b1;
-        bg_cell = CellW'(c);
-      end
+    for (int c = 0; c < NumCells; c++) begin
+      bg_cell = bg_cell | (bg_pick[c] ? CellW'(c) : '0);
     end
   end
 
@@ -276,11 +319,20 @@ module mzd_llr_drain #(
   logic [NumCells-1:0][DcreditW-1:0] credit_next;
   logic [NumCells-1:0]               credit_ovf;
   logic [NumCells-1:0][   BusyW-1:0] busy_next;
+  logic [NumCells-1:0][ CommitW-1:0] head_left_next;
+  logic [NumCells-1:0]               head_slot_next;
+  logic                              entry_open;
+  logic [  EntryW-1:0]               entry_index;
 
   always_comb begin
+    entry_open  = 1'b0;
+    entry_index = '0;
     for (int c = 0; c < NumCells; c++) begin
       logic [DcreditW-1:0] credit_base;
       logic [  DcreditW:0] credit_sum;
+      logic [ CommitW-1:0] held;
+      logic [ CommitW-1:0] left;
+      logic                slot;
       consume[c] = sel_valid && (sel_cell == CellW'(c));
 
       // committed beats
@@ -291,6 +343,31 @@ module mzd_llr_drain #(
       if (commit_valid_i && (commit_cell_i == CellW'(c))) begin
         committed_next[c] = committed_next[c] + commit_beats_i;
       end
+
+      // head entry: once its job is sent, the merged entry becomes the head
+      held = committed_q[c];
+      left = head_left_q[c];
+      slot = head_slot_q[c];
+      if (consume[c]) begin
+        held = held - CommitW'(sel_len);
+        left = left - CommitW'(sel_len);
+        if (left == '0) begin
+          left = held;
+          slot = !slot;
+        end
+      end
+      if (commit_valid_i && (commit_cell_i == CellW'(c))) begin
+        if (held == '0) begin
+          left        = commit_beats_i;
+          entry_open  = 1'b1;
+          entry_index = EntryW'(2 * c) + EntryW'(slot);
+        end else if (left == held) begin
+          entry_open  = 1'b1;
+          entry_index = EntryW'(2 * c) + EntryW'(!slot);
+        end
+      end
+      head_left_next[c] = left;
+      head_slot_next[c] = slot;
 
       // records between selection and their last beat
       busy_next[c] = busy_q[c] + BusyW'(consume[c]) -
@@ -326,6 +403,9 @@ module mzd_llr_drain #(
       alive_q          <= 1'b0;
       rd_off_q         <= '0;
       committed_q      <= '0;
+      head_left_q      <= '0;
+      head_slot_q      <= '0;
+      older_q          <= '0;
       credit_q         <= '0;
       known_q          <= '0;
       len_q            <= '0;
@@ -336,13 +416,28 @@ module mzd_llr_drain #(
       busy_q           <= busy_next;
       credit_q         <= credit_next;
       ev_dcredit_ovf_o <= credit_ovf;
+      head_slot_q      <= head_slot_next;
+
+      // an opened entry is younger than every other
+      for (int a = 0; a < Entries; a++) begin
+        for (int b = a + 1; b < Entries; b++) begin
+          if (entry_open && entry_index == EntryW'(b)) begin
+            older_q[a][b] <= 1'b1;
+          end else if (entry_open && entry_index == EntryW'(a)) begin
+            older_q[a][b] <= 1'b0;
+          end
+        end
+      end
+
       for (int c = 0; c < NumCells; c++) begin
         if (out_flush_i[c]) begin
           rd_off_q[c]    <= '0;
           committed_q[c] <= '0;
+          head_left_q[c] <= '0;
           known_q[c]     <= 1'b0;
         end else begin
           committed_q[c] <= committed_next[c];
+          head_left_q[c] <= head_left_next[c];
           if (consume[c]) begin
             rd_off_q[c] <= ring_step(sel_off, sel_len, sel_size);
             known_q[c]  <= 1'b0;
@@ -361,24 +456,18 @@ module mzd_llr_drain #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q         <= '0;
       cur_active_q <= 1'b0;
       cur_left_q   <= '0;
       cur_cell_q   <= '0;
       cur_len_q    <= '0;
       peek_valid_q <= 1'b0;
       peek_cell_q  <= '0;
-      bg_rr_q      <= '0;
       bg_wait_q    <= 1'b0;
       st_valid_q   <= 1'b0;
       st_cell_q    <= '0;
       st_last_q    <= 1'b0;
       st_len_q     <= '0;
     end else begin
-      if (sel_valid) begin
-        rr_q <= sel_cell;
-      end
-
       if (cancel_record) begin
         cur_active_q <= 1'b0;
       end else if (cont) begin
@@ -393,10 +482,7 @@ module mzd_llr_drain #(
 
       peek_valid_q <= peek_valid_o;
       peek_cell_q  <= use_bg ? bg_cell : sel_cell;
-      if (use_bg) begin
-        bg_rr_q <= bg_cell;
-      end
-      bg_wait_q  <= bg_any && !use_bg;
+      bg_wait_q    <= bg_any && !use_bg;
 
       st_valid_q <= stream_valid_o;
       st_cell_q  <= stream_cell;
@@ -532,6 +618,18 @@ module mzd_llr_drain #(
   a_len_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_valid |-> sel_len != '0);
 
+  // a record never spans two entries
+  a_sel_in_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sel_valid |-> head_left_q[sel_cell] >= CommitW'(sel_len));
+
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick) && $onehot0(bg_pick));
+
+  a_pick_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sel_valid |-> (candidate & ~head_older[sel_cell]) == '0);
+
   // record on the port
   logic [RecBeatsW-1:0] out_left_q;
   logic [    CellW-1:0] out_cell_q;
@@ -565,6 +663,10 @@ module mzd_llr_drain #(
     a_commit_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         committed_q[c] <= CommitW'(OutDepth) && committed_q[c] <= ring_size_i[c]);
+
+    a_head_left :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        head_left_q[c] <= committed_q[c] && (head_left_q[c] == '0) == (committed_q[c] == '0));
 
     // only a record selected in the cycle before the flush can be under way
     a_flush_idle :

@@ -383,6 +383,117 @@ module llr_formal
     end
   end
 
+  // ===========================================================================
+  // Commit order
+  // ===========================================================================
+
+  // A cell's committed beats that are not yet selected form its head entry,
+  // the rest of its oldest committed job, and one entry that merges every job
+  // committed after that. The age of an entry counts the commits since it
+  // opened and saturates, and two saturated ages tell no order.
+  localparam int unsigned AgeW = 3;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+
+  logic [NumCells-1:0][OutAddrW:0] entry_held_q;
+  logic [NumCells-1:0][OutAddrW:0] entry_head_q;
+  logic [NumCells-1:0][  AgeW-1:0] head_age_q;
+  logic [NumCells-1:0][  AgeW-1:0] rest_age_q;
+  logic [NumCells-1:0]             contender;
+  logic [NumCells-1:0]             ref_oldest;
+  logic [   CellW-1:0]             sel_cell;
+  logic [         1:0]             sel_len;
+
+  assign sel_cell = u_dut.sel_cell;
+  assign sel_len  = u_dut.sel_len;
+
+  function automatic logic [AgeW-1:0] age_step(input logic [AgeW-1:0] age);
+    return (age == AgeMax) ? age : age + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_held_q <= '0;
+      entry_head_q <= '0;
+      head_age_q   <= '0;
+      rest_age_q   <= '0;
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        logic [OutAddrW:0] held;
+        logic [OutAddrW:0] head;
+        logic [  AgeW-1:0] head_age;
+        logic [  AgeW-1:0] rest_age;
+        held     = entry_held_q[c];
+        head     = entry_head_q[c];
+        head_age = head_age_q[c];
+        rest_age = rest_age_q[c];
+        if (u_dut.sel_valid && sel_cell == CellW'(c)) begin
+          held = held - (OutAddrW + 1)'(sel_len);
+          head = head - (OutAddrW + 1)'(sel_len);
+          if (head == '0) begin
+            head     = held;
+            head_age = rest_age;
+          end
+        end
+        if (commit_fire) begin
+          head_age = age_step(head_age);
+          rest_age = age_step(rest_age);
+          if (commit_cell_i[0] == 1'(c)) begin
+            if (held == '0) begin
+              head     = commit_beats;
+              head_age = '0;
+            end else if (held == head) begin
+              rest_age = '0;
+            end
+            held = held + commit_beats;
+          end
+        end
+        if (drain_flush_q[c]) begin
+          held = '0;
+          head = '0;
+        end
+        entry_held_q[c] <= held;
+        entry_head_q[c] <= head;
+        head_age_q[c]   <= head_age;
+        rest_age_q[c]   <= rest_age;
+      end
+    end
+  end
+
+  // cells whose head is eligible or lacks only its length
+  always_comb begin
+    for (int c = 0; c < NumCells; c++) begin
+      contender[c] = u_dut.eligible[c] || u_dut.waiting[c];
+    end
+    for (int c = 0; c < NumCells; c++) begin
+      ref_oldest[c] = contender[c];
+      for (int d = 0; d < NumCells; d++) begin
+        if (d != c && contender[d] && head_age_q[c] <= head_age_q[d]) begin
+          ref_oldest[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (live && u_dut.sel_valid) begin
+      a_sel_head_job : assert ((OutAddrW + 1)'(sel_len) <= entry_head_q[sel_cell[0]]);
+    end
+  end
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_order_check
+    always_comb begin
+      if (live && u_dut.sel_valid && sel_cell != CellW'(c) && contender[c]) begin
+        a_sel_oldest :
+        assert (head_age_q[sel_cell[0]] > head_age_q[c] || head_age_q[sel_cell[0]] == AgeMax);
+      end
+
+      // a head older than every other is served as soon as it can be
+      if (live && ref_oldest[c] && u_dut.eligible[c] && !u_dut.cur_active_q && u_dut.space) begin
+        a_sel_when_oldest : assert (u_dut.sel_valid && sel_cell == CellW'(c));
+      end
+    end
+  end
+
 `ifndef LLR_COVER
   // ===========================================================================
   // Induction lemmas
@@ -469,6 +580,9 @@ module llr_formal
   logic [NumCells-1:0] lm_disabled;
   logic [NumCells-1:0] lm_flush;
   logic [NumCells-1:0] lm_fresh;
+  logic [NumCells-1:0] lm_entries;
+  logic [NumCells-1:0] lm_head_end;
+  logic                lm_ages;
   logic                lm_queue;
   logic                lm_cells;
   logic                lm_current;
@@ -601,6 +715,17 @@ module llr_formal
           && (!(u_dut.peek_valid_q && u_dut.peek_cell_q == CellW'(c))
               || (committed != '0 && u_dut.peek_beats == head.beats));
 
+      // the head entry and the rest as the drain counts them, the head ending
+      // where a record starts
+      lm_entries[c] = RingSizeW'(entry_held_q[c]) == committed
+          && entry_head_q[c] == u_dut.head_left_q[c] && entry_head_q[c] <= entry_held_q[c]
+          && (entry_head_q[c] == '0) == (entry_held_q[c] == '0);
+      lm_head_end[c] = 1'b1;
+      if (RingSizeW'(entry_head_q[c]) < committed) begin
+        pos = OffsetW'(ring_add(read_off, OutAddrW'(entry_head_q[c]), ring_size_q[c]));
+        lm_head_end[c] = buffer_q[c][pos].index == '0;
+      end
+
       // credits deducted for records whose first beat has not left
       unstarted = inflight - ((expect_index_q[c] != '0) ? RingSizeW'(open_beats_q[c]) : '0);
       lm_credit[c] = {1'b0, avail_q[c]} == {1'b0, u_dut.credit_q[c]} + (DcreditW + 1)'(unstarted);
@@ -625,13 +750,38 @@ module llr_formal
     end
   end
 
+  // Open entries in the order of their ages, which differ unless both
+  // saturated. Entry 2c is the head of cell c and 2c + 1 its rest.
+  always_comb begin
+    logic [2*NumCells-1:0]           open;
+    logic [2*NumCells-1:0][AgeW-1:0] age;
+    logic [2*NumCells-1:0][     1:0] place;
+    for (int c = 0; c < NumCells; c++) begin
+      open[2*c]    = entry_held_q[c] != '0;
+      open[2*c+1]  = entry_held_q[c] != entry_head_q[c];
+      age[2*c]     = head_age_q[c];
+      age[2*c+1]   = rest_age_q[c];
+      place[2*c]   = {1'(c), u_dut.head_slot_q[c]};
+      place[2*c+1] = {1'(c), !u_dut.head_slot_q[c]};
+    end
+    lm_ages = 1'b1;
+    for (int x = 0; x < 2 * NumCells; x++) begin
+      for (int y = x + 1; y < 2 * NumCells; y++) begin
+        if (open[x] && open[y] && !(age[x] == AgeMax && age[y] == AgeMax)) begin
+          lm_ages &= age[x] != age[y] && ((place[x] < place[y])
+              ? u_dut.older_q[place[x]][place[y]] == (age[x] > age[y])
+              : u_dut.older_q[place[y]][place[x]] == (age[y] > age[x]));
+        end
+      end
+    end
+  end
+
   always_comb begin
     lm_queue = queue_count <= (QueuePtrW + 1)'(QueueDepth)
         && queue_write == QueuePtrW'(queue_read + queue_count)
         && queue_count + (QueuePtrW + 1)'(st_valid) <= (QueuePtrW + 1)'(QueueDepth);
 
-    lm_cells = u_dut.rr_q < CellW'(NumCells) && u_dut.bg_rr_q < CellW'(NumCells)
-        && (!cur_active || cur_cell < CellW'(NumCells))
+    lm_cells = (!cur_active || cur_cell < CellW'(NumCells))
         && (!st_valid || st_cell < CellW'(NumCells))
         && (!u_dut.peek_valid_q || u_dut.peek_cell_q < CellW'(NumCells))
         && (!free_valid || free_cell < CellW'(NumCells));
@@ -657,6 +807,7 @@ module llr_formal
       a_lemma_queue : assert (lm_queue);
       a_lemma_cells : assert (lm_cells);
       a_lemma_current : assert (lm_current);
+      a_lemma_ages : assert (lm_ages);
     end
   end
 
@@ -665,6 +816,7 @@ module llr_formal
       if (live) begin
         a_lemma_busy : assert (lm_busy[c]);
         a_lemma_credit : assert (lm_credit[c]);
+        a_lemma_entries : assert (lm_entries[c]);
         if (drain_idle_q[c]) begin
           a_lemma_fresh : assert (lm_fresh[c]);
         end
@@ -677,6 +829,7 @@ module llr_formal
           a_lemma_ring_order : assert (lm_ring_order[c]);
           a_lemma_held : assert (lm_held[c]);
           a_lemma_head_length : assert (lm_head_length[c]);
+          a_lemma_head_end : assert (lm_head_end[c]);
           a_lemma_disabled : assert (lm_disabled[c]);
         end
       end
@@ -699,6 +852,7 @@ module llr_formal
   logic [NumCells-1:0]           cancelled_early_q;
   logic [   CellW-1:0]           last_cell_q;
   logic [         1:0]           turns_q;
+  logic [   CellW-1:0]           last_sel_q;
 
   // a record selected across the end of its ring, a stall inside a record,
   // a flush after a record was sent, a flush of unsent or started records
@@ -714,7 +868,11 @@ module llr_formal
       cancelled_early_q <= '0;
       last_cell_q       <= '0;
       turns_q           <= '0;
+      last_sel_q        <= '1;
     end else begin
+      if (u_dut.sel_valid) begin
+        last_sel_q <= sel_cell;
+      end
       for (int c = 0; c < NumCells; c++) begin
         if (u_dut.sel_valid && u_dut.sel_cell == CellW'(c)
             && RingSizeW'(u_dut.sel_off) + RingSizeW'(u_dut.sel_len) > ring_size_q[c]) begin
@@ -795,6 +953,13 @@ module llr_formal
       c_flush_cancels : cover (out_record_end && out_tag.epoch && cancelled_q[axis_req.tdest[0]]);
       c_flush_cancels_early :
       cover (out_record_end && out_tag.epoch && cancelled_early_q[axis_req.tdest[0]]);
+
+      // the older cell served twice running while the other is eligible, and
+      // an eligible cell held back while an older one waits for its peek
+      c_older_again :
+      cover (u_dut.sel_valid && last_sel_q == sel_cell && u_dut.eligible[!sel_cell[0]]);
+      c_wait_for_peek :
+      cover (!u_dut.sel_valid && u_dut.eligible != '0 && !u_dut.cur_active_q && u_dut.space);
     end
   end
 `endif

@@ -34,7 +34,8 @@ RINGS = [(0, 300), (300, 129), (429, 97), (526, 64),
          (590, 3), (593, 7), (600, 13), (613, 411)]
 
 # job phases understood by the testbench
-PH_RANDOM, PH_BACKLOG, PH_STREAM, PH_ROUND, PH_FLUSH_PRE, PH_FLUSH_POST = range(6)
+(PH_RANDOM, PH_BACKLOG, PH_STREAM, PH_ROUND, PH_FLUSH_PRE, PH_FLUSH_POST, PH_PASS,
+ PH_FLUSH_TWO, PH_AFTER) = range(9)
 
 
 def rec_beats(nt, b):
@@ -390,10 +391,19 @@ def main():
     for i in range(6):
         gen.job(PH_STREAM, 7, i % 2, 32, 4, 3, args.kmax, flag_rate=0.02)
 
-    # round robin over three backlogged cells
+    # commit order over three backlogged cells
     for cell in (0, 1, 2):
         for i in range(2):
             gen.job(PH_ROUND, cell, i % 2, 20, 4, 2, args.kmax)
+
+    # a cell without credits passed over, then a flush of a cell holding two
+    # jobs and the commits after it, eight two-beat records per job
+    for i, cell in enumerate((0, 1, 2, 0, 2)):
+        gen.job(PH_PASS, cell, i % 2, 8, 4, 2, args.kmax)
+    for i, cell in enumerate((1, 1, 0, 2)):
+        gen.job(PH_FLUSH_TWO, cell, i % 2, 8, 4, 2, args.kmax)
+    for i, cell in enumerate((0, 1, 2)):
+        gen.job(PH_AFTER, cell, i % 2, 8, 4, 2, args.kmax)
 
     # flush of cell 3
     for i in range(4):

@@ -28,6 +28,9 @@ module tb_mzd_llr;
   localparam int PhRound = 3;
   localparam int PhFlushPre = 4;
   localparam int PhFlushPost = 5;
+  localparam int PhPass = 6;
+  localparam int PhFlushTwo = 7;
+  localparam int PhAfter = 8;
 
   typedef enum int {
     TRecords,
@@ -36,7 +39,7 @@ module tb_mzd_llr;
     TEvents,
     TRateIn,
     TRateOut,
-    TRoundRobin,
+    TCommitOrder,
     TFlush,
     TDcreditSat,
     TReset,
@@ -176,6 +179,8 @@ module tb_mzd_llr;
   int    free_cell_q     [         $];
   int    free_beats_q    [         $];
   int    record_log_q    [         $];
+  int    commit_plan_q   [         $];
+  int    expect_order_q  [         $];
   bit    job_is_done     [    MaxJob];
   int    write_off       [  NumCells];
   int    outstanding     [  NumCells];
@@ -345,17 +350,27 @@ module tb_mzd_llr;
       end
     end
 
-    // commits: oldest retired job of one cell
+    // commits: the next cell of the plan, else the oldest retired job of one
+    // cell that is not held
     commit_valid = 1'b0;
     commit_pick  = -1;
-    for (int i = 0; i < NumCells; i++) begin
+    if (commit_plan_q.size() != 0) begin
       int c;
-      c = (cycle + i) % NumCells;
-      if (commit_pick < 0 && !commit_hold[c] && cell_jobs_q[c].size() != 0 &&
-          job_is_done[cell_jobs_q[c][0]] && ($urandom_range(
-              99
-          ) < 70)) begin
+      c = commit_plan_q[0];
+      if (cell_jobs_q[c].size() != 0 && job_is_done[cell_jobs_q[c][0]]) begin
         commit_pick = c;
+        void'(commit_plan_q.pop_front());
+      end
+    end else begin
+      for (int i = 0; i < NumCells; i++) begin
+        int c;
+        c = (cycle + i) % NumCells;
+        if (commit_pick < 0 && !commit_hold[c] && cell_jobs_q[c].size() != 0 &&
+            job_is_done[cell_jobs_q[c][0]] && ($urandom_range(
+                99
+            ) < 70)) begin
+          commit_pick = c;
+        end
       end
     end
     if (commit_pick >= 0) begin
@@ -562,6 +577,63 @@ module tb_mzd_llr;
     end
   endtask
 
+  // jobs of the phase dispatched and done on both engines
+  task automatic wait_jobs_done(int limit);
+    int start;
+    start = cycle;
+    while ((phase_jobs_left() != 0 || feed_q[0].size() != 0 || feed_q[1].size() != 0 ||
+            engine_jobs_q[0].size() != 0 || engine_jobs_q[1].size() != 0) && cycle - start < limit) begin
+      step();
+    end
+  endtask
+
+  // Plans the commit of the next unplanned job of a cell and returns its
+  // record count. Its records are expected next in the output unless the
+  // cell is expected to be passed over.
+  function automatic int plan_commit(int c, bit expect_now);
+    int ahead;
+    int j;
+    ahead = 0;
+    foreach (commit_plan_q[i]) begin
+      if (commit_plan_q[i] == c) begin
+        ahead++;
+      end
+    end
+    if (cell_jobs_q[c].size() <= ahead) begin
+      fail(TCommitOrder, $sformatf("no job of cell %0d left to commit", c));
+      return 0;
+    end
+    j = cell_jobs_q[c][ahead];
+    commit_plan_q.push_back(c);
+    if (expect_now) begin
+      for (int r = 0; r < job_nvec(j); r++) begin
+        expect_order_q.push_back(c);
+      end
+    end
+    return job_nvec(j);
+  endfunction
+
+  // the cells of the records sent since the log was cleared, against the plan
+  function automatic void check_order(string what);
+    if (record_log_q.size() != expect_order_q.size()) begin
+      fail(TCommitOrder, $sformatf(
+           "%s: %0d records sent, %0d expected", what, record_log_q.size(), expect_order_q.size()));
+      return;
+    end
+    foreach (record_log_q[i]) begin
+      if (record_log_q[i] != expect_order_q[i]) begin
+        fail(TCommitOrder, $sformatf(
+             "%s: record %0d of cell %0d, expected cell %0d",
+             what,
+             i,
+             record_log_q[i],
+             expect_order_q[i]
+             ));
+        return;
+      end
+    end
+  endfunction
+
   task automatic wait_quiet(int limit);
     int start;
     start = cycle;
@@ -577,16 +649,16 @@ module tb_mzd_llr;
   task automatic report_and_finish(string abort_reason);
     string names[TCount];
     int failed;
-    names[TRecords]    = "llr_records";
-    names[TOrder]      = "llr_order_tlast";
-    names[TCredits]    = "llr_credits";
-    names[TEvents]     = "llr_events";
-    names[TRateIn]     = "llr_rate_in";
-    names[TRateOut]    = "llr_rate_out";
-    names[TRoundRobin] = "llr_round_robin";
-    names[TFlush]      = "llr_flush";
-    names[TDcreditSat] = "llr_dcredit_sat";
-    names[TReset]      = "llr_reset";
+    names[TRecords]     = "llr_records";
+    names[TOrder]       = "llr_order_tlast";
+    names[TCredits]     = "llr_credits";
+    names[TEvents]      = "llr_events";
+    names[TRateIn]      = "llr_rate_in";
+    names[TRateOut]     = "llr_rate_out";
+    names[TCommitOrder] = "llr_commit_order";
+    names[TFlush]       = "llr_flush";
+    names[TDcreditSat]  = "llr_dcredit_sat";
+    names[TReset]       = "llr_reset";
     if (abort_reason != "") begin
       for (int t = 0; t < TCount; t++) begin
         fail(test_e'(t), abort_reason);
@@ -822,25 +894,21 @@ module tb_mzd_llr;
       end
     end
 
-    // ---- round robin over three backlogged cells, two-beat records ----
+    // ---- commit order of three cells holding credits, two-beat records ----
     for (int c = 0; c < 3; c++) begin
       load_cell_q.push_back(c);
-      load_value_q.push_back(0);
+      load_value_q.push_back(2000);
+      commit_hold[c] = 1'b1;
     end
     repeat (4) step();
     phase = PhRound;
-    start = cycle;
-    while ((phase_jobs_left() != 0 || cell_jobs_q[0].size() != 0 || cell_jobs_q[1].size() != 0 ||
-            cell_jobs_q[2].size() != 0) && cycle - start < 20000) begin
-      step();
-    end
+    wait_jobs_done(20000);
     repeat (10) step();
-    for (int c = 0; c < 3; c++) begin
-      grant_cell_q.push_back(c);
-      grant_beats_q.push_back(2000);
-    end
-    repeat (3) step();
     record_log_q.delete();
+    expect_order_q.delete();
+    for (int k = 0; k < 6; k++) begin
+      void'(plan_commit(k % 3, 1'b1));
+    end
     while (axis_req.tvalid == 1'b0) begin
       step();
     end
@@ -862,27 +930,139 @@ module tb_mzd_llr;
     if (window_idle != 0) begin
       fail(TRateOut, $sformatf("%0d idle cycles with three cells backlogged", window_idle));
     end
-    // once all three hold credits, every three records name each cell once
-    cells_seen = 0;
-    for (int i = 2; i + 2 < record_log_q.size(); i += 3) begin
-      if (record_log_q[i] == record_log_q[i+1] || record_log_q[i] == record_log_q[i+2] ||
-          record_log_q[i+1] == record_log_q[i+2] ||
-          (i >= 5 && record_log_q[i] != record_log_q[i-3])) begin
-        fail(TRoundRobin, $sformatf(
-             "record order %0d %0d %0d at record %0d",
-             record_log_q[i],
-             record_log_q[i+1],
-             record_log_q[i+2],
-             i
+    wait_quiet(20000);
+    check_order("six jobs committed one per cycle");
+    figures[TCommitOrder] =
+        $sformatf("%0d records of six jobs of three cells in commit order", record_log_q.size());
+
+    // ---- a cell without credits is passed over and keeps its place ----
+    begin
+      int passed_records;
+      int later_records;
+      int ahead;
+      int run;
+      load_cell_q.push_back(0);
+      load_value_q.push_back(2000);
+      load_cell_q.push_back(1);
+      load_value_q.push_back(0);
+      load_cell_q.push_back(2);
+      load_value_q.push_back(2000);
+      repeat (4) step();
+      phase = PhPass;
+      wait_jobs_done(20000);
+      repeat (10) step();
+      record_log_q.delete();
+      expect_order_q.delete();
+      void'(plan_commit(0, 1'b1));
+      passed_records = plan_commit(1, 1'b0);
+      void'(plan_commit(2, 1'b1));
+      void'(plan_commit(0, 1'b1));
+      later_records = job_nvec(cell_jobs_q[2][1]);
+      start = cycle;
+      while ((expect_q[0].size() != 0 || expect_q[2].size() > later_records) &&
+             cycle - start < 5000) begin
+        step();
+      end
+      repeat (10) step();
+      check_order("cell 1 without credits");
+
+      // a later job of cell 2 starts, then cell 1 receives credits
+      record_log_q.delete();
+      void'(plan_commit(2, 1'b0));
+      start = cycle;
+      while (record_log_q.size() == 0 && cycle - start < 5000) begin
+        step();
+      end
+      grant_cell_q.push_back(1);
+      grant_beats_q.push_back(2000);
+      wait_quiet(20000);
+      ahead = 0;
+      while (ahead < record_log_q.size() && record_log_q[ahead] == 2) begin
+        ahead++;
+      end
+      run = 0;
+      while (ahead + run < record_log_q.size() && record_log_q[ahead+run] == 1) begin
+        run++;
+      end
+      if (ahead < 1 || ahead > 3 || run != passed_records ||
+          record_log_q.size() != passed_records + later_records) begin
+        fail(TCommitOrder, $sformatf(
+             "credits for the passed-over cell: %0d younger records, then %0d of %0d of the cell, %0d in all",
+             ahead,
+             run,
+             passed_records,
+             record_log_q.size()
              ));
       end
-      cells_seen += 3;
+      for (int i = ahead + run; i < record_log_q.size(); i++) begin
+        if (record_log_q[i] != 2) begin
+          fail(TCommitOrder, $sformatf(
+               "record %0d of cell %0d after the passed-over job", i, record_log_q[i]));
+        end
+      end
+      figures[TCommitOrder] = {
+        figures[TCommitOrder],
+        $sformatf(", passed-over job sent whole after %0d records of a younger job", ahead)
+      };
     end
-    figures[TRoundRobin] = $sformatf("%0d records checked in strict rotation", cells_seen);
-    if (cells_seen < 60) begin
-      fail(TRoundRobin, "too few records in rotation");
+
+    // ---- flush of a cell holding two committed jobs ----
+    load_cell_q.push_back(1);
+    load_value_q.push_back(0);
+    repeat (2) step();
+    phase = PhFlushTwo;
+    wait_jobs_done(20000);
+    repeat (10) step();
+    record_log_q.delete();
+    expect_order_q.delete();
+    void'(plan_commit(1, 1'b0));
+    void'(plan_commit(0, 1'b1));
+    void'(plan_commit(1, 1'b0));
+    void'(plan_commit(2, 1'b1));
+    start = cycle;
+    while ((expect_q[0].size() != 0 || expect_q[2].size() != 0) && cycle - start < 5000) begin
+      step();
     end
-    wait_quiet(20000);
+    repeat (10) step();
+    check_order("two jobs of cell 1 held");
+    if (cell_jobs_q[1].size() != 0 || expect_q[1].size() == 0 || drain_busy[1]) begin
+      fail(TFlush, "cell 1 does not hold two committed jobs");
+    end
+    flush_request[1] = 1'b1;
+    while (flush_request[1]) begin
+      step();
+    end
+    begin
+      int dropped;
+      dropped = expect_q[1].size();
+      expect_q[1].delete();
+      outstanding[1] = 0;
+      write_off[1]   = 0;
+      load_cell_q.push_back(1);
+      load_value_q.push_back(2000);
+      repeat (4) step();
+      record_log_q.delete();
+      expect_order_q.delete();
+      phase = PhAfter;
+      wait_jobs_done(20000);
+      repeat (10) step();
+      for (int c = 0; c < 3; c++) begin
+        void'(plan_commit(c, 1'b1));
+      end
+      wait_quiet(20000);
+      check_order("commits after the flush");
+      figures[TCommitOrder] = {
+        figures[TCommitOrder],
+        $sformatf(
+            ", %0d records of two jobs flushed, then %0d records in commit order",
+            dropped,
+            record_log_q.size()
+        )
+      };
+    end
+    for (int c = 0; c < 3; c++) begin
+      commit_hold[c] = 1'b0;
+    end
 
     // ---- flush of cell 3 with records left unsent ----
     load_cell_q.push_back(3);

@@ -14,6 +14,7 @@ LLR_RTL := rtl/pkg/mzd_pkg.sv \
            rtl/llr/mzd_llr_drain.sv \
            rtl/llr/mzd_llr.sv
 LLR_TB  := dv/unit/llr/tb_mzd_llr.sv \
+           dv/formal/llr/mzd_llr_drain_sva.sv \
            dv/formal/llr/mzd_llr_sva.sv
 LLR_GEN := dv/unit/llr/gen_llr_vectors.py
 
