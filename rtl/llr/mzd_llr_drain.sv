@@ -126,6 +126,14 @@ module mzd_llr_drain #(
     assign head_entry[c] = EntryW'(2 * c) + EntryW'(head_slot_q[c]);
   end
 
+  if (NumCells == 1) begin : g_one_cell
+    // verilator lint_off UNUSEDSIGNAL
+    // a single cell has no other head to order against
+    logic unused_order;
+    assign unused_order = ^{older_q, head_entry};
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
   for (genvar c = 0; c < NumCells; c++) begin : g_older
     for (genvar d = 0; d < NumCells; d++) begin : g_pair
       if (c < d) begin : g_below
