@@ -1092,14 +1092,50 @@ of the record's first beat, which is read by a peek. A cell is eligible when
 it has committed beats, a known head length, downstream credits of at least
 that length, and its head is not on an urgent bank.
 
-Eligible cells take turns record by record, round robin. Selecting a record
-takes its beats from the committed count and from the credit count, moves
-the read offset past the record and clears the head length. The beats of a
-record are read on consecutive cycles into a 4-beat output queue, which
-drives TVALID, TDATA, TDEST and TLAST. After TLAST is accepted,
-out_free_valid_o reports the cell and beats of the record and ev_served_o
-pulses, both one cycle later. drain_busy_o[c] is high from the selection of
-a record of c until its last beat is accepted.
+Records leave in the order of their commits. The committed beats of a cell
+form at most two entries, which are listed in the following table.
+
+=============  ==============================================================
+Entry          Contents
+=============  ==============================================================
+Head           the beats not yet selected of the cell's oldest committed job
+Second         every job of the cell committed after it, merged
+=============  ==============================================================
+
+A commit to a cell without committed beats opens its head entry, a commit to
+a cell with only a head entry opens its second entry, and every further
+commit is added to the second entry. When the last record of the head entry
+is selected, the second entry becomes the head entry. An opened entry is
+younger than every entry already open, and its age does not change until it
+is empty. The ages are held as an order bit for every pair of entries, so two
+entries are never equal in age.
+
+The drain selects the head record of the cell whose head entry is the oldest
+among the eligible cells. A cell that is not eligible (no downstream credits
+for the record, its head on an urgent bank, a flush) is passed over and keeps
+its entries and their ages. A cell waits for its head length when it has
+committed beats, its head is not on an urgent bank, it is not being flushed,
+and its head length is neither known nor arriving in this cycle, whatever its
+credits. While the oldest head of the eligible and waiting cells
+belongs to a waiting cell, no record is selected. Head peeks are issued to
+the waiting cell with the oldest head first, so such a hold lasts one cycle,
+or longer only while the record in progress reads the bank of that head.
+Once the length is known, the cell is eligible or is passed over, and the
+same head never holds the drain again.
+
+While every cell with committed beats holds the credits of its head record
+and no head is on an urgent bank, records therefore leave exactly in commit
+order. When a cell holds more than two committed jobs, the jobs after its
+second are sent together with the second, ahead of jobs of other cells
+committed between them.
+
+Selecting a record takes its beats from the committed count, from the head
+entry and from the credit count, moves the read offset past the record and
+clears the head length. The beats of a record are read on consecutive cycles
+into a 4-beat output queue, which drives TVALID, TDATA, TDEST and TLAST.
+After TLAST is accepted, out_free_valid_o reports the cell and beats of the
+record and ev_served_o pulses, both one cycle later. drain_busy_o[c] is high
+from the selection of a record of c until its last beat is accepted.
 
 A head length that returns from a peek is used in the same cycle, and the
 record after a one-beat record is peeked in the cycle the one-beat record is
@@ -1111,8 +1147,8 @@ out_flush_i[c] must come in a cycle in which drain_busy_o[c] is low or in
 the cycle after such a cycle, and never together with a commit of the same
 cell. The scheduler pulses it one cycle after its check. It is registered in
 mzd_llr, and the drain applies it one cycle later. It then clears the read
-offset, the committed count and the head length of the cell. Downstream
-credits survive a flush.
+offset, the committed count, both entries and the head length of the cell.
+Downstream credits survive a flush.
 
 Because drain_busy_o[c] rises only in the cycle after a selection, the drain
 can still select a record of the cell in the check cycle or in the pulse
@@ -1148,6 +1184,8 @@ Signed value sgn * h   10      +-511 and +-clip
 Value minus prior      11      +-511 - (-128 .. 127)
 Read offset            10      ring offset below 1,024
 Committed beats        11      up to a full 1,024-beat ring
+Head entry             11      up to the committed beats
+Entry order            120     one bit per pair of the 16 entries of 8 cells
 Credit count           16      saturating, as section 7.3 of the interface specification states
 Output queue           4       beats, covers the RAM read in flight
 Record queue           3       records, two in the pipeline and one in writing
@@ -1164,7 +1202,8 @@ clipped bits and flagged vectors. Directed lists add counter-hypotheses at or
 near the saturated cost 2^24 - 1 with best costs of 0 to 15, and cost
 differences of 0 to 32 LSB with candidate 0's bit at both values. The testbench acts as the scheduler: it
 reserves ring space, retires jobs on job_done_o and commits them in each
-cell's order. It runs at K_MAX 32 and K_MAX 16. The following table lists
+cell's order, in directed tests one job per cycle in a planned order of
+cells. It runs at K_MAX 32 and K_MAX 16. The following table lists
 the checks.
 
 ====================  =========================================================
@@ -1176,7 +1215,12 @@ llr_credits           no record without credits, counts equal the model
 llr_events            job_done, served, pivot, perm and out_free reports
 llr_rate_in           one vector every 8 cycles per engine, both engines
 llr_rate_out          one beat per cycle from a backlog with TREADY high
-llr_round_robin       strict rotation over three backlogged cells
+llr_commit_order      records in commit order: six jobs of three cells
+                      with credits, committed one per cycle, a cell without
+                      credits passed over and, once granted, sent whole
+                      ahead of a younger job already under way, a cell
+                      flushed with two committed jobs, then three commits
+                      after the flush
 llr_flush             unsent records dropped, a record started in the flush
                       cycle cancelled with its credits returned, later records
                       sent to a ring moved while the cell was disabled, and

@@ -293,10 +293,10 @@ The table lists every finding.
        where the job of 26 is cut to the deficit left.
        ``sched_dwrr_fairness_tile33`` and ``make test-top-fairness_paced_tile33``
        run a weight-1 cell on tiles of 33 vectors beside cells on tiles of 256.
-     - Fixed at dispatch, tested. The jobs are issued with exact shares, but
-       the engine choice reorders records on the output, and
-       ``top:fairness_paced_tile33`` misses the limit by 11 records (a known
-       failure, listed in README).
+     - Fixed at dispatch and at the output, tested. The jobs are issued with
+       exact shares, jobs are committed in issue order and the drain sends
+       records in commit order, so ``top:fairness_paced_tile33`` gives cell 3
+       exactly 1,024 records in every window on seeds 1 to 3.
    * - R17
      - A modulation change applies at a dispatch that the receiver cannot see,
        and 16-QAM and 64-QAM records at 4 layers have the same length.

@@ -242,10 +242,13 @@ was used.
 -------------------------
 
 A cell's records leave in the order of its input vectors, with no record lost
-or duplicated, whichever engines served them. Cells with a sendable record
-take turns record by record in round robin, so the beats of one record are
-never interleaved with another record. The order between cells is free
-beyond that.
+or duplicated, whichever engines served them, and the beats of one record are
+never interleaved with another record. Records of different cells leave in
+the order in which their jobs were issued. A cell without the downstream
+credits of its next record, or whose next record waits for a buffer write, is
+passed over and keeps its place. A cell with more than two jobs waiting sends
+the jobs after its second together with the second ("Manzini-MIMO Detector:
+Datapath", section 7.6).
 
 7.3 Downstream Credits
 ----------------------
@@ -491,7 +494,7 @@ DCREDIT load and a credit message for the cell         loaded value plus the mes
 DCREDIT write while the cell is not DISABLED           SLVERR, count unchanged
 STATUS W1C and a new event on the same bit             bit stays set
 GLOBAL_STATUS W1C and a new DROP                       bit stays set
-Two cells with a sendable record                       round robin, record by record
+Two cells with a sendable record                       the record of the job issued first
 Freed input beats while a credit message waits         held and sent in a later message
 Init message of a cell taken and a beat of the cell    the beat is counted against the init message's count, no overrun
 Write of PIVOT_FLOOR and vectors in flight             each pivot check reads the floor of its own cycle, so the pivots of

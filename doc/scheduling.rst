@@ -463,16 +463,23 @@ Context writes of a FLUSHING cell are accepted and discarded.
 Each cell has a FIFO of its outstanding jobs in issue order, and each engine
 has two FIFOs of job references. ``rd_done_i[e]`` marks the oldest
 read-pending job of engine e, and ``job_done_i[e]`` marks its oldest
-records-pending job. From the head of each cell's FIFO:
+records-pending job. An order FIFO holds the cell of every uncommitted job in
+issue order over all cells. It has NUM_CELLS x 8 entries, one for each slot
+of the job FIFOs, so it never fills. From the head of each cell's FIFO:
 
 1. once the job's input is read, ``release_valid_o`` frees its vector beats,
    plus the tile's header beats when the job is the first of its tile,
-2. once its records are done and its input released, ``commit_valid_o``
-   passes its record beats to the drain and the entry is retired.
+2. once its records are done, its input is released and its cell is at the
+   front of the order FIFO, ``commit_valid_o`` passes its record beats to the
+   drain and the entry is retired.
 
-Release and retirement therefore stay in issue order even when two engines
-serve one cell. One release and one commit can be issued per cycle, chosen
-round robin over cells.
+Releases stay in each cell's issue order even when two engines serve one
+cell, and one release per cycle is chosen round robin over cells. Commits
+follow the issue order of all cells, one per cycle, so the drain receives the
+jobs in the order in which they were issued ("Manzini-MIMO Detector:
+Datapath", section 7.6). A job finished ahead of an older job waits for that
+job's commit. The oldest job waits only for its own engine and its release,
+never for the drain, so the order adds no deadlock.
 
 2.7 Flush
 ---------

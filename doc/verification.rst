@@ -85,6 +85,7 @@ Checker                                      Bound into
 ``dv/formal/sched/mzd_sched_sva.sv``         ``mzd_sched``
 ``dv/formal/ingress/mzd_ingress_sva.sv``     ``mzd_ingress``
 ``dv/formal/llr/mzd_llr_sva.sv``             ``mzd_llr``
+``dv/formal/llr/mzd_llr_drain_sva.sv``       ``mzd_llr_drain``
 ``dv/formal/progress/mzd_progress_sva.sv``   ``mzd_sched``
 ===========================================  ====================================
 
@@ -272,6 +273,12 @@ induction step of the retire harness had not finished after two minutes.
      - 2 cells, 2 engines
      - k-induction (smtbmc)
      - unbounded
+   * - Commits in dispatch order over all cells: a job is committed exactly
+       when no job dispatched before it, of any cell, is left uncommitted
+     - mzd_sched_retire
+     - 2 cells, 2 engines
+     - k-induction (smtbmc)
+     - unbounded
    * - Context words reach each engine in word order, each word carrying the
        cell, slot, tile and word position of the engine's own stream, all
        256 bits of it as written for that tile, also when the word waits in
@@ -349,6 +356,17 @@ induction step of the retire harness had not finished after two minutes.
      - 2 cells, rings of 3 to 8 beats
      - k-induction (smtbmc, bitwuzla)
      - unbounded
+   * - A selected record lies in its cell's head entry, and that entry is
+       older than the head entry of every other cell that is eligible or
+       waits for its head length, under the merge rule of the datapath
+       document (section 7.6). An eligible head older than all others is
+       selected as soon as no record is under way and the queue has room.
+       The harness counts the age of an entry in commits up to 7, and two
+       ages of 7 leave the order open.
+     - mzd_llr (drain)
+     - 2 cells, rings of 3 to 8 beats
+     - k-induction (smtbmc, bitwuzla)
+     - unbounded
    * - A cell that stays eligible receives a job within B counted cycles,
        where every cycle is counted except those in which an engine holds
        the selected job or a job or read handshake (section 3.3)
@@ -410,7 +428,10 @@ the scheduler's own timing, and ``a_lemma_fresh`` states what can be under
 way in such a cycle. The lemmas name harness state, so they
 have no counterpart in the bound checker. The properties do, as
 ``a_record_order``, ``a_record_whole``, ``a_record_credit``, ``a_free_record``
-and ``a_flush_between_records`` of ``mzd_llr_sva.sv``. The proof shows that no
+and ``a_flush_between_records`` of ``mzd_llr_sva.sv``, and as
+``a_sel_head_job``, ``a_sel_oldest`` and ``a_sel_when_oldest`` of
+``mzd_llr_drain_sva.sv``, which numbers the commits without a limit, so its
+order is exact. The proof shows that no
 record is skipped, repeated or cut. That every committed record is eventually
 sent is a progress property and is not proved.
 
@@ -452,6 +473,15 @@ sent is a progress property and is not proved.
      - In the cycle in which the drain applies the flush, ``a_lemma_fresh``
        holds for the cell, only the record started in the pulse cycle can be
        under way, and the harness holds the cell's ring as empty.
+   * - ``a_lemma_entries``
+     - The drain's committed beats and head entry equal the harness's, the
+       head entry is empty only when the cell has no committed beats.
+   * - ``a_lemma_head_end``
+     - When the cell holds beats beyond its head entry, the beat that follows
+       the head entry starts a record.
+   * - ``a_lemma_ages`` (all cells)
+     - Two open entries whose ages are not both 7 differ in age, and the
+       drain's order bit of the pair names the one with the greater age.
    * - ``a_lemma_queue``, ``a_lemma_cells``, ``a_lemma_current`` (all cells)
      - FIFO pointers agree with its count, every stored cell number is below
        two, and the current record's registers agree with its ring and with
@@ -482,7 +512,9 @@ each unit are listed below.
        four context words streamed (step 18)
      - 20
    * - sched_retire
-     - the tracked job committed (step 5), the tracked job committed from
+     - the tracked job committed (step 5), the tracked job committed after a
+       later job of the other cell waited for it with its records done and
+       its input released (step 6), the tracked job committed from
        engine 1 after an earlier commit of its cell (step 7), the tracked job
        committed after eight commits of its cell, so its job FIFO has wrapped
        (step 21)
@@ -525,7 +557,9 @@ each unit are listed below.
        record started in the pulse cycle cancelled, then a record of the new
        epoch (step 9), a record selected in the cycle before the pulse
        cancelled, then a record of the new epoch, a flush after a record was
-       sent, then two records (step 13)
+       sent, then two records (step 13), the cell with the older head selected
+       twice running while the other cell is eligible (step 5), an eligible
+       cell held back while an older head waits for its length (step 6)
      - 24
    * - llr (``cover_wrap``)
      - in each cell, a record that crosses the end of its ring sent whole
@@ -955,8 +989,8 @@ that a change of the RTL inside a unit can break.
    * - ``head_q``, ``tail_q``, ``count_q``, ``unreleased_q``, ``read_done_q``,
        ``rec_done_q``, ``released_q``, ``release_beats_q`` and ``rec_beats_q``
        of ``mzd_sched_retire``, and ``storage_q``, ``read_ptr_q``,
-       ``write_ptr_q`` and ``count_q`` of its ``g_engine[e].u_read_ref`` and
-       ``g_engine[e].u_rec_ref``
+       ``write_ptr_q`` and ``count_q`` of its ``g_engine[e].u_read_ref``,
+       ``g_engine[e].u_rec_ref`` and ``u_order``
      - sched_retire harness
    * - ``read_pick``, ``ram_valid_q``, ``ram_engine_q``, ``ram_word_q`` and
        ``word_q`` of ``mzd_sched_stream``, ``storage_q``, ``read_ptr_q``,
@@ -985,12 +1019,16 @@ that a change of the RTL inside a unit can break.
        of ``u_slots``
      - sched_links harness
    * - ``rd_off_q``, ``committed_q``, ``credit_q``, ``known_q``, ``len_q``,
-       ``busy_q``, ``rr_q``, ``bg_rr_q``, ``peek_valid_q``, ``peek_cell_q``,
-       ``peek_beats``, the ``cur_*_q`` and ``st_*_q`` registers, ``sel_valid``,
-       ``sel_cell``, ``sel_off``, ``sel_len`` and ``refund`` of ``u_dut``, and
-       ``storage_q``, ``read_ptr_q``, ``write_ptr_q`` and ``count_q`` of
-       ``u_dut.u_out_fifo``
+       ``busy_q``, ``head_left_q``, ``head_slot_q``, ``older_q``,
+       ``peek_valid_q``, ``peek_cell_q``, ``peek_beats``, the ``cur_*_q`` and
+       ``st_*_q`` registers, ``sel_valid``, ``sel_cell``, ``sel_off``,
+       ``sel_len``, ``eligible``, ``waiting``, ``space`` and ``refund`` of
+       ``u_dut``, and ``storage_q``, ``read_ptr_q``, ``write_ptr_q`` and
+       ``count_q`` of ``u_dut.u_out_fifo``
      - llr harness
+   * - ``sel_valid``, ``sel_cell``, ``sel_len``, ``eligible``, ``waiting``,
+       ``cur_active_q`` and ``space`` of ``mzd_llr_drain``
+     - drain checker
 
 6. LDPC Decoder
 ===============
