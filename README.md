@@ -118,13 +118,13 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, 64-QAM, K 16, Nr 8, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,096, 2,048, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 32 | 4,128, 2,016, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 32, cells enabled while input arrives 4:2:1:1 from the enables on, seeds 1 to 4 | 4,128, 2,016, 1,024, 1,024 records on every seed | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile32` |
-| Fairness, worst count per cell in an 8,192-record window | the same with tiles of 256 on cells 0 to 2 and of 33 on cell 3, seeds 1 to 3 | 4,065, 2,058 to 2,064, 1,040 to 1,044, 1,055 records: missed for cell 3 (see Known Issues) | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile33` |
+| Fairness, worst count per cell in an 8,192-record window | the same with tiles of 256 on cells 0 to 2 and of 33 on cell 3, seeds 1 to 3 | 4,096, 2,048, 1,024, 1,024 records on every seed | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile33` |
 | Cost of a stalled cell to the others | weights 4:2:1:1 with a fifth cell stalled, rings of 448, 224, 112, 112 and 112 beats, 16, 8, 4 and 4 tiles of 256, every cell backlogged past the rate window | 0.0000 % (0.2505 vectors/cycle with the fifth cell idle, 0.2505 with it stalled) | 2 % | `make test-top-fairness`, `make test-top-fairness_rate_window` |
 | Cost of a stalled cell to the others | cells 0 to 2 at 16-QAM, K 16, records 512 to 2,560, cell 3 with its output stalled against cell 3 idle | 0.0000 % | 2 % | `make test-top-isolation_stall` |
 | Cost of a cell faulted by a malformed packet | the same cells, cell 3 FAULTED by a header with Nt = 5 against cell 3 idle | 0.0000 % | 2 % | `make test-top-isolation_format` |
 | Cost of a cell whose vectors are flagged PIVOT | the same cells, cell 3 on a rank-deficient tile against a healthy tile of the same shape | -0.08 % (0.1881 and 0.1883 vectors/cycle) | 2 % | `make test-top-isolation_pivot` |
 | Engine cycles lost to a prep wait while another cell could issue | cells 0 to 2 at weights 1:2:1 with tiles of 256, cell 3 at weight 4 with tiles of 1 to 4 vectors, 64-QAM, K 16, rings of 128, 256, 128 and 512 beats | 0 with cell 3 idle, 0 with it sending | 0 | `make test-top-prep_bound_cell` |
-| Cost of a prep-bound cell to the others, beyond its own engine cycles | the same, 8, 16 and 8 tiles of cells 0 to 2, window of 6,144 records | 0.44 % (0.2500 vectors/cycle with cell 3 idle, 0.2093 with it sending, cell 3 holding 15.9 % of the engine cycles) | 2 % | `make test-top-prep_bound_cell` |
+| Cost of a prep-bound cell to the others, beyond its own engine cycles | the same, 8, 16 and 8 tiles of cells 0 to 2, window of 6,144 records | -0.22 % (0.2500 vectors/cycle with cell 3 idle, 0.2094 with it sending, cell 3 holding 16.4 % of the engine cycles) | 2 % | `make test-top-prep_bound_cell` |
 | 256-QAM records under MMSE ordering | 273 vectors in real and complex mode, 107 of them with more than one allowed order | every permutation allowed, all equal to the model's stable order | an allowed order, LLRs within the datapath tolerance | `make test-top-order_256qam` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3, windows of 2,048 records | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
 | Start latency, worst | seven cells backlogged at weight 1, 64-QAM, K 16, six trials. Wait of cell 7 from its last input beat to its first record, less the same wait with cell 7 alone | 1,158 cycles | 4,096 | `make test-top-start_latency` |
@@ -308,7 +308,7 @@ the run that printed it.
 | mzd_ingress | 50,305 | 17,745 | 1,193 | `make synth SYNTH_TOP=mzd_ingress` |
 | mzd_sched | 44,868 | 16,900 | 1,233 | `make synth SYNTH_TOP=mzd_sched` |
 | mzd_csr | 10,620 | 1,366 | 548 | `make synth SYNTH_TOP=mzd_csr` |
-| mzd_llr | 69,462 | 14,402 | 275 | `make synth SYNTH_TOP=mzd_llr` |
+| mzd_llr | 71,286 | 14,652 | 558 | `make synth SYNTH_TOP=mzd_llr` |
 | mzd_prep | 201,851 | 23,961 | 895 | `make synth SYNTH_TOP=mzd_prep`, earlier RTL |
 | mzd_chol, before its vector record was trimmed | 471,158 | 62,287 | 938 | `make synth SYNTH_TOP=mzd_chol` |
 | mzd_tree, before its level stages were reduced | 1,393,439 | 173,360 | 1,084 | `make synth SYNTH_TOP=mzd_tree` |
@@ -521,7 +521,7 @@ The following are not laid out:
 
 - The default build (`mzd_top`), at over three million cells, which cannot be laid out on a machine of 24 GB.
 - mzd_prep, mzd_order, mzd_chol and mzd_tree, whole or in the reduced builds of the table below, at over 90,000 cells each. Their laid-out blocks are `mzd_prep_recip`, `mzd_order_rank`, `mzd_chol_rsqrt_build` and `mzd_tree_lanes` at level 0.
-- mzd_llr in the default build (69,462 cells in `make synth SYNTH_TOP=mzd_llr`). Its reduced build `mzd_llr_build` with NumCells 1, KMax 4 and NumEngines 1 is laid out (table above).
+- mzd_llr in the default build (71,286 cells in `make synth SYNTH_TOP=mzd_llr`). Its reduced build `mzd_llr_build` with NumCells 1, KMax 4 and NumEngines 1 is laid out (table above).
 - A column stage of mzd_chol, for its pin count (see below).
 
 Units above about 30,000 cells are laid out at a reduced size or as one of
@@ -904,15 +904,14 @@ yet built or a weakness that a test or a reading found.
 - The K = 32 throughput cases run only in the 8/16/32/4 corner build, under `corner:8_16_32_4/throughput_k32` of `make test`. In that build one cell cannot keep four engines busy. With tiles of 256 the idle monitor puts 6,848 of 7,472 idle engine cycles under output or retirement back-pressure (the cell's job FIFO or output ring). With tiles of 32 it puts 2,926 of 6,152 under a context still in prep and 2,692 under back-pressure, where prep, at about 111 cycles per tile, is nearly as busy as four engines that need a tile of 32 vectors every 128 cycles. The cause of those waits was not traced further. A single cell therefore reaches 0.2084 and 0.1983 vectors/cycle at K 32 against 0.25 for four busy engines. The K = 32 target of 0.125 is met, and a busy engine takes a vector every 16 cycles.
 - The synthesis total of `make synth` rests on part boundaries. A path that crosses one is timed in two halves against 30 % of the period each, so the total says nothing of how the parts would close as one netlist, and no part was laid out at full size. A wire that runs through a part from one black box to another, or to a port, is charged both budgets and shows 1,250 ps of slack with no logic on it.
 - The design is large. The K-best tree is 1,009,921 cells per engine in `make synth`, against about 1.4 million before its stages were reduced. In a level stage the metric lanes, the batch sort, the merge loop and the coefficient rows carried for later levels are the largest parts, at 17,000 to 31,000 cells each in the first stage. The merge loop keeps its single layer of 136 compares, because a merge network of fewer cells needs more than one compare layer inside the one-cycle loop. The sort network kept in the stage costs 6 % more cells than the sort it replaced.
-- mzd_llr meets timing alone by 274.7 ps before placement (`make synth SYNTH_TOP=mzd_llr`). The worst path runs from the record FIFO of one engine through the urgent flags, the drain's round robin and the buffer arbitration into the record FIFO count of the same engine. Only its reduced build (1 cell, K_MAX 4, 1 engine) is laid out, and it closes with 875.4 ps of setup slack at WC, so the margin of the default unit after placement is not known.
+- mzd_llr meets timing alone by 557.6 ps before placement (`make synth SYNTH_TOP=mzd_llr`). The worst path runs from the record FIFO of one engine through the urgent flags, the drain's record selection and the buffer arbitration into the record FIFO count of the same engine. Only its reduced build (1 cell, K_MAX 4, 1 engine) is laid out, and it closes with 875.4 ps of setup slack at WC, so the margin of the default unit after placement is not known.
 - The drain of mzd_llr takes the scheduler's flush pulse unregistered, only to cancel a record that it selected in the cycle of the scheduler's check, and registered one cycle later for everything else. This relies on the pulse following the check by exactly one cycle. A register added on that path would let a record be cut again, which the assertions `a_flush_idle` of mzd_llr and `a_port_record` of mzd_llr_drain would report in simulation.
 - The readies AWREADY, WREADY and ARREADY of mzd_csr follow BREADY and RREADY in the cycle a held response transfers, so each channel takes one access every two cycles. That puts a gate between those inputs and the readies, a path from port to port, which the layout of mzd_csr closes with the port budgets on both sides.
 - The formal proofs of `doc/verification.rst` run at two or three cells. The whole-unit scheduler proof stays bounded at 17 and 20 cycles; its commit, context and slot properties are proved without a bound on the scheduler's parts (retire, stream, slots and the links between them), whose assumptions on one another form a circle that is argued in the document and not checked by a tool. The drain proof shows that no record is skipped, repeated or cut, but not that every committed record is sent in the end. The harnesses read internal signals (section 5 of the document), so renaming one breaks them.
 - The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) leaves out the cycles in which an engine holds the selected job or a job or read handshake, and counts every other cycle. It is proved at two and three cells with weights fixed for the run. A cell whose own context is in prep is not eligible, so the bound says nothing about how long prep takes.
-- `top:fairness_paced_tile33` fails and is listed in `dv/known_failures.txt`. With cells 0 to 2 on tiles of 256 vectors and cell 3 on tiles of 33, cell 3 reaches 1,055 records in 22 windows of 8,192 records that start within the first 330 records, against the limit of 1,044 ("Input and Scheduling", section 2.8). The jobs are issued with exact shares: counted in issue order, every window holds the share. The records leave in another order because a job goes to the lowest-numbered engine with room, so the 31-vector job that follows a 1-vector job of cell 3 can wait behind a 32-vector job while a later job of cell 0 overtakes it. A copy of the scheduler that chose the engine with the least estimated work and held a job while a busier engine had room gave 1,044, exactly on the limit, but lost 4 engine cycles to a prep wait in `top:prep_bound_cell`, whose target is 0, so it was not taken.
 - A turn starts only when the cell's ready contexts, with 32 vectors counted for every slot that prep holds reserved, cover the turn's deficit, and a turn cut by a context still in prep is completed with no new grant ("Input and Scheduling", section 2.4). With tiles under 32 vectors a reserved slot is counted above its size, so a turn can still be cut and the turns of other cells move into it, and no test measures the shares in that case. While prep is the bottleneck the rule fixes the order of the contexts but cannot make up for a prep that stays slower than the engines. In `sched_ctx_isolation` of `make test-unit-sched` (engines at 2 cycles per vector, one tile size per cell from 1 to 41 vectors, prep the bottleneck) an engine of the model held no job in 706 of 2 x 30,000 engine cycles, against 455 before turns had to be covered by their contexts. (review R18)
 - The progress proofs of the scheduler count a cell as eligible only while its contexts cover its turn, so they say nothing of a cell whose ready context is not enough while prep has not yet taken the tiles of its turn.
-- `top:prep_bound_cell` charges to cell 3 every idle engine cycle next to one of its jobs, apart from prep waits, so its cost figure cannot show a dispatcher that is slow only around short jobs. Such cycles appear in its lost-cycle counts (170 of dispatch_in_progress). A cycle counts as a prep wait only after the dispatch allowance of `doc/scheduling.rst` section 2.10 (5 x (ACTIVE cells + 1) cycles), which is taken from the turn and job lengths of the formal document and not measured on the RTL.
+- `top:prep_bound_cell` charges to cell 3 every idle engine cycle next to one of its jobs, apart from prep waits, so its cost figure cannot show a dispatcher that is slow only around short jobs. Such cycles appear in its lost-cycle counts (180 of dispatch_in_progress). A cycle counts as a prep wait only after the dispatch allowance of `doc/scheduling.rst` section 2.10 (5 x (ACTIVE cells + 1) cycles), which is taken from the turn and job lengths of the formal document and not measured on the RTL.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
