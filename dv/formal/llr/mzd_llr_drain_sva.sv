@@ -34,7 +34,7 @@ module mzd_llr_drain_sva
   // Reference entries
   // ===========================================================================
 
-  entry_t entries_q[NumCells][$];
+  entry_t entries_q [NumCells][$];
   longint commits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,11 +76,11 @@ module mzd_llr_drain_sva
   // Expected selection
   // ===========================================================================
 
-  logic               sel_in_head;
-  logic               sel_oldest;
-  logic               oldest_valid;
-  logic [CellW-1:0]   oldest_cell;
-  logic               oldest_served;
+  logic             sel_in_head;
+  logic             sel_oldest;
+  logic             oldest_valid;
+  logic [CellW-1:0] oldest_cell;
+  logic             oldest_served;
 
   always_comb begin
     longint opened;
