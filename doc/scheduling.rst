@@ -671,9 +671,9 @@ the reset weights.
 A turn whose context is not ready ends after its start, load, size and
 check steps (section 2.4), so it adds a few cycles and no prep time to the
 wait. ``make test-unit-sched`` (``sched_start_latency``) measured a worst
-start of 496 cycles over 40 starts with seven backlogged cells, against
+start of 492 cycles over 40 starts with seven backlogged cells, against
 1,010 cycles while turns waited for prep. At the top level,
-``make test-top-start_latency`` measured a worst start of 1,158 cycles at the
+``make test-top-start_latency`` measured a worst start of 1,164 cycles at the
 reset register values, 64-QAM and seven backlogged cells.
 
 2.10 Engine Occupancy
@@ -695,7 +695,7 @@ job that can be issued. ``sched_ctx_isolation`` of ``make test-unit-sched``
 (eight cells at weights 1 to 4, one tile size per cell from 1 to 41 vectors,
 engines at 2 cycles per vector, a prep model of about 31 cycles per tile)
 counts the cycles in which an engine of the model holds no job. The count is
-706 of 2 x 30,000 engine cycles with the rules of section 2.4. It was 455
+595 of 2 x 30,000 engine cycles with the rules of section 2.4. It was 455
 before a turn had to be covered by its contexts, 1,428 with prep visits of
 weight tiles and 8,346 while turns waited for prep. Prep is the
 bottleneck of that test. A copy of the testbench whose prep model took one
@@ -839,17 +839,17 @@ sched_mod_change                64-beat output ring: 32-vector jobs at 64-QAM, 2
                                 after the switch to 256-QAM
 sched_deficit_keep              cell of weight 2 blocked by its output ring after one 32-vector
                                 job holds deficit 32 for 6,000 cycles while the other cell runs
-                                48 jobs
-sched_order_two_engines         72 jobs of one cell, 48 finished ahead of an older job, releases
+                                47 jobs
+sched_order_two_engines         72 jobs of one cell, 49 finished ahead of an older job, releases
                                 and commits in issue order
 sched_flush                     held 300 cycles by each of prep, jobs and drain alone
 sched_fault_quarantine          no job of the faulted cell after the fault, the others keep running
 sched_flush_reenable_turn       flush in the turn start, cleared in the load cycle, enabled again
                                 with ``cell_clear_o``: no job issued in the next 200 cycles, and
                                 the next tile is dispatched
-sched_start_latency             worst 496 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation             16,284 context words of 654 jobs matched the cell and tile of
-                                their job, 706 engine cycles without a job in 2 x 30,000
+sched_start_latency             worst 492 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation             16,385 context words of 658 jobs matched the cell and tile of
+                                their job, 595 engine cycles without a job in 2 x 30,000
 sched_dwrr_fairness             worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 256-vector
                                 tiles (section 2.8), 3.99 cycles per vector
 sched_dwrr_fairness_tile32      worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 32-vector

@@ -127,7 +127,7 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Cost of a prep-bound cell to the others, beyond its own engine cycles | the same, 8, 16 and 8 tiles of cells 0 to 2, window of 6,144 records | -0.22 % (0.2500 vectors/cycle with cell 3 idle, 0.2094 with it sending, cell 3 holding 16.4 % of the engine cycles) | 2 % | `make test-top-prep_bound_cell` |
 | 256-QAM records under MMSE ordering | 273 vectors in real and complex mode, 107 of them with more than one allowed order | every permutation allowed, all equal to the model's stable order | an allowed order, LLRs within the datapath tolerance | `make test-top-order_256qam` |
 | Share after a weight change under traffic | two backlogged cells, weight of one from 1 to 3, windows of 2,048 records | 50.0 % before, 75.0 % after | 50 % and 75 %, within 2 points | `make test-top-weight_change` |
-| Start latency, worst | seven cells backlogged at weight 1, 64-QAM, K 16, six trials. Wait of cell 7 from its last input beat to its first record, less the same wait with cell 7 alone | 1,158 cycles | 4,096 | `make test-top-start_latency` |
+| Start latency, worst | seven cells backlogged at weight 1, 64-QAM, K 16, six trials. Wait of cell 7 from its last input beat to its first record, less the same wait with cell 7 alone | 1,164 cycles | 4,096 | `make test-top-start_latency` |
 | Hard-decision bit errors, block / model | 4x4, 16-QAM, K 16, 8 / 11 / 14 dB, 4,096 bits each | 413/414, 151/151, 11/11 | at most 1.1 x model | `make test-top-accuracy_16qam` |
 | Hard-decision bit errors, block / model | the same on seeds 2120 and 2126 | 248/248, 100/100, 8/8 and 306/305, 196/196, 6/6 | at most 1.1 x model | `make test-top-accuracy_16qam_seed2120`, `make test-top-accuracy_16qam_seed2126` |
 | Hard-decision bit errors, block / model | 4x4, 64-QAM, K 16, 14 / 17 / 20 dB, 6,144 bits each | 488/493, 175/176, 82/82 | at most 1.1 x model | `make test-top-accuracy_64qam` |
