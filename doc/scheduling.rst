@@ -463,16 +463,23 @@ Context writes of a FLUSHING cell are accepted and discarded.
 Each cell has a FIFO of its outstanding jobs in issue order, and each engine
 has two FIFOs of job references. ``rd_done_i[e]`` marks the oldest
 read-pending job of engine e, and ``job_done_i[e]`` marks its oldest
-records-pending job. From the head of each cell's FIFO:
+records-pending job. An order FIFO holds the cell of every uncommitted job in
+issue order over all cells. It has NUM_CELLS x 8 entries, one for each slot
+of the job FIFOs, so it never fills. From the head of each cell's FIFO:
 
 1. once the job's input is read, ``release_valid_o`` frees its vector beats,
    plus the tile's header beats when the job is the first of its tile,
-2. once its records are done and its input released, ``commit_valid_o``
-   passes its record beats to the drain and the entry is retired.
+2. once its records are done, its input is released and its cell is at the
+   front of the order FIFO, ``commit_valid_o`` passes its record beats to the
+   drain and the entry is retired.
 
-Release and retirement therefore stay in issue order even when two engines
-serve one cell. One release and one commit can be issued per cycle, chosen
-round robin over cells.
+Releases stay in each cell's issue order even when two engines serve one
+cell, and one release per cycle is chosen round robin over cells. Commits
+follow the issue order of all cells, one per cycle, so the drain receives the
+jobs in the order in which they were issued ("Manzini-MIMO Detector:
+Datapath", section 7.6). A job finished ahead of an older job waits for that
+job's commit. The oldest job waits only for its own engine and its release,
+never for the drain, so the order adds no deadlock.
 
 2.7 Flush
 ---------
@@ -664,9 +671,9 @@ the reset weights.
 A turn whose context is not ready ends after its start, load, size and
 check steps (section 2.4), so it adds a few cycles and no prep time to the
 wait. ``make test-unit-sched`` (``sched_start_latency``) measured a worst
-start of 496 cycles over 40 starts with seven backlogged cells, against
+start of 492 cycles over 40 starts with seven backlogged cells, against
 1,010 cycles while turns waited for prep. At the top level,
-``make test-top-start_latency`` measured a worst start of 1,158 cycles at the
+``make test-top-start_latency`` measured a worst start of 1,164 cycles at the
 reset register values, 64-QAM and seven backlogged cells.
 
 2.10 Engine Occupancy
@@ -688,7 +695,7 @@ job that can be issued. ``sched_ctx_isolation`` of ``make test-unit-sched``
 (eight cells at weights 1 to 4, one tile size per cell from 1 to 41 vectors,
 engines at 2 cycles per vector, a prep model of about 31 cycles per tile)
 counts the cycles in which an engine of the model holds no job. The count is
-706 of 2 x 30,000 engine cycles with the rules of section 2.4. It was 455
+595 of 2 x 30,000 engine cycles with the rules of section 2.4. It was 455
 before a turn had to be covered by its contexts, 1,428 with prep visits of
 weight tiles and 8,346 while turns waited for prep. Prep is the
 bottleneck of that test. A copy of the testbench whose prep model took one
@@ -832,17 +839,17 @@ sched_mod_change                64-beat output ring: 32-vector jobs at 64-QAM, 2
                                 after the switch to 256-QAM
 sched_deficit_keep              cell of weight 2 blocked by its output ring after one 32-vector
                                 job holds deficit 32 for 6,000 cycles while the other cell runs
-                                48 jobs
-sched_order_two_engines         72 jobs of one cell, 48 finished ahead of an older job, releases
+                                47 jobs
+sched_order_two_engines         72 jobs of one cell, 49 finished ahead of an older job, releases
                                 and commits in issue order
 sched_flush                     held 300 cycles by each of prep, jobs and drain alone
 sched_fault_quarantine          no job of the faulted cell after the fault, the others keep running
 sched_flush_reenable_turn       flush in the turn start, cleared in the load cycle, enabled again
                                 with ``cell_clear_o``: no job issued in the next 200 cycles, and
                                 the next tile is dispatched
-sched_start_latency             worst 496 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation             16,284 context words of 654 jobs matched the cell and tile of
-                                their job, 706 engine cycles without a job in 2 x 30,000
+sched_start_latency             worst 492 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation             16,385 context words of 658 jobs matched the cell and tile of
+                                their job, 595 engine cycles without a job in 2 x 30,000
 sched_dwrr_fairness             worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 256-vector
                                 tiles (section 2.8), 3.99 cycles per vector
 sched_dwrr_fairness_tile32      worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 32-vector
