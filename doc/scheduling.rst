@@ -276,9 +276,13 @@ ready.
 
 * ``slot_free_o[c]`` is asserted while the cell is ACTIVE and its next slot in
   ring order is free. ``slot_take_valid_i`` reserves that slot. Prep chooses
-  among the cells with a free slot and a parsed header in visits whose
-  length is the count on ``prep_want_o`` (section 2.4 and "Manzini-MIMO
-  Detector: Datapath", section 3.1).
+  among the cells with a free slot and a parsed header in visits sized by the
+  vectors on ``prep_want_o`` (section 2.4 and "Manzini-MIMO Detector:
+  Datapath", section 3.1).
+* ``slot_count_valid_i`` gives the vector count of the tile prep has just
+  taken, in the cycle in which prep takes the first beat of its header. It
+  belongs to the cell's newest reserved slot, because prep takes no other tile
+  of the cell before that beat.
 * Prep writes (``ctx_wr_*``) go to the cell's oldest reserved slot, and
   ``ctx_done_valid_i`` marks it ready and records its tile meta in flops.
 * A slot is freed once the tile's last job has been issued and every context
@@ -289,18 +293,21 @@ and length, tag, vector offset, header and vector beats) are kept in flops for
 every slot. The reciprocals and sigma^2 reach the engine only through word 0
 of the stream.
 
-The slots give the DWRR turns and the prep requests of section 2.4 three
-counts per cell, listed in the following table. Prep finishes the slots of a
+The slots give the DWRR turns and the prep requests of section 2.4 the
+counts per cell listed in the following table. Prep finishes the slots of a
 cell in ring order, so the ready tiles with jobs left start at the current
 slot and are followed by the reserved ones.
 
-=================  ===============================================================
-Count              Value
-=================  ===============================================================
-``tiles_held``     slots that are reserved, or ready with jobs left to issue
-``tiles_ready``    slots that are ready with jobs left to issue
-``vectors_ready``  sum of the tile counts of those ready slots, 0 to 1,024
-=================  ===============================================================
+====================  ============================================================
+Count                 Value
+====================  ============================================================
+``tiles_ready``       slots that are ready with jobs left to issue
+``vectors_ready``     sum of the tile counts of those ready slots, 0 to 1,024
+``tiles_reserved``    slots that are reserved
+``vectors_reserved``  sum of the tile counts of the reserved slots whose count
+                      has arrived, 0 to 1,024
+``count_pending``     a reserved slot whose count has not arrived yet
+====================  ============================================================
 
 2.3 Job Sizing
 --------------
@@ -343,15 +350,16 @@ four layers gives jobs of 21 vectors.
 2.4 DWRR and Deficit Rules
 --------------------------
 
-Deficit weighted round robin over cells picks whose jobs are issued. Turns
-pass in cell order, starting after the cell of the last turn. A cell is a
-candidate for a turn when it is ACTIVE, has input that has not been issued,
-and one of the following holds:
+Deficit weighted round robin over cells picks whose jobs are issued.
+Ordinary turns pass in cell order, starting after the cell of the last
+ordinary turn. The next turn is chosen only when some engine can take a job,
+so a cell whose context becomes ready while the engines are full is not
+passed over. A cell is a candidate for a turn when it is ACTIVE, has input
+that has not been issued, and one of the following holds:
 
-* its ready contexts and reserved slots hold the deficit that its turn starts
-  with. The held vectors are those of its ready tiles not yet issued, plus 32
-  for every reserved slot, because the count of a tile is known only once
-  prep finishes it,
+* its current tile is ready, and its ready contexts and reserved slots hold
+  the deficit that its turn starts with, counted in vectors with no count
+  pending (section 2.2),
 * all its unissued vectors present lie in ready contexts and none of its
   slots is reserved,
 * all four of its slots hold ready tiles with jobs left.
@@ -373,10 +381,17 @@ The deficit follows the rules below.
 * The cell is served while it is eligible and its deficit is not zero. Each
   job subtracts its vectors. Because the job size is limited to the deficit,
   a backlogged cell receives exactly 32 x weight vectors per grant.
-* The turn ends when the cell is not eligible or its deficit is zero. A turn
-  never waits for prep. When the context of the cell's current tile is not
-  ready, the turn ends at its check step, the cell keeps its deficit and the
-  turn counts as cut short.
+* The turn ends when the cell is not eligible or its deficit is zero. When
+  the context of the cell's current tile is not ready, a turn that started on
+  the first condition waits for it if prep has taken the tile. Prep finishes
+  its tiles in order, so the wait lasts at most about two tiles of prep. Any
+  other turn ends at its check step, the cell keeps its deficit and the turn
+  counts as cut short. No turn waits for a tile that prep has not taken.
+* A turn cut short is completed by the deficit the cell kept, with no new
+  grant. It resumes ahead of the other cells as soon as the cell's ready
+  contexts hold that deficit or fill all four slots, and such a turn leaves
+  the order of the ordinary turns as it was. Otherwise it is completed at the
+  cell's next ordinary turn.
 * A cell blocked by its own rings, its job FIFO or a partial job that waits
   for a release also keeps its deficit. Because it gets no new grant while it
   holds a whole quantum, its deficit stays a multiple of 32 when its jobs
@@ -389,52 +404,41 @@ The deficit follows the rules below.
 * While no engine has a free job slot the turn waits, so engine occupancy
   never costs a cell its turn.
 
-With tiles of 32 vectors or more, a turn that starts on the first condition
-has every tile it needs at least in prep, and a reserved tile is finished
-while the earlier jobs of the turn wait for an engine, so the turn normally
-runs whole. A turn cut short by its
-context is completed at the cell's next turn, which issues the deficit the
-cell kept and adds no grant, so that no turn issues more than one grant.
-
-For every cell the scheduler reports on ``prep_want_o[c]`` how many tiles
+For every cell the scheduler reports on ``prep_want_o[c]`` how many vectors
 prep should take for it. With d the cell's deficit, r the vectors of its
-ready tiles not yet issued and s its reserved slots, the owed count is
-ceil((d - r) / 32) - s. The registered count follows from it as listed in
-the following table.
+ready tiles not yet issued and s the vectors of its reserved slots, the owed
+count is d - r - s. The count follows from it as listed in the following
+table.
 
 ==============================  ==========================================
 Owed count                      ``prep_want_o[c]``
 ==============================  ==========================================
 above zero                      the owed count, the rest of the current
                                 grant
-zero or below                   the owed count plus the weight, the next
+zero or below                   the owed count plus 32 x weight, the next
                                 grant, or zero when that is not above zero
 ==============================  ==========================================
 
-The next grant of the turn cell (the cell of the current or last turn) is
-asked for only while no other cell has a count above zero, a free slot and
-vectors present beyond its ready vectors plus 32 for every reserved slot.
-Every other cell has its turn before that grant, so prep fills the contexts
-in the order in which the turns use them. A cell without input beyond its
+A cell can be served by prep when it has a free slot and vectors present
+beyond its ready and reserved vectors. The rest of a current grant comes
+first: while a cell that can be served owes vectors of its current grant,
+every next grant reads zero. Next grants follow the order of the ordinary
+turns that will use them. A cell's next grant reads zero while a cell that
+comes before it in the round, counted from the cell after the last ordinary
+turn, can be served and wants vectors. A cell without input beyond its
 contexts holds no other cell back, because its next header may not have
-arrived yet.
+arrived yet. The count is registered.
 
 Prep visits the cells in cell order. A visit starts at the next cell after
 the last one visited that has a header, a free slot and a count above zero,
-and it takes that many tiles. It ends early when its cell has no header or
-free slot while prep is idle, so a visit interrupted by a pause in the input
-never resumes on the tiles of a later grant. While prep is the bottleneck a
-cell waits until prep has taken the tiles of its turn. No cell later in the
-round has its tiles taken sooner, so the turns keep their order and every
-window holds the weighted shares (section 2.8).
-
-The count assumes 32 vectors for every tile not yet finished. With larger
-tiles a reserved tile covers several jobs, and the cell can wait for it
-while it would already hold the turn. With tiles smaller than 32 vectors four
-slots may hold less than a grant, so such a cell starts its turn on the third
-condition, its turn can be cut short, and no test measures the shares in
-that case. The rules fix only the order of prep's work and cannot make up for
-a prep that is slower than the engines for long.
+and it takes tiles until their vectors cover the count the cell had at the
+start. It ends early when the count of its cell drops to zero, or when its
+cell has no header or free slot while prep is idle, so a visit interrupted by
+a pause in the input never resumes on the tiles of a later grant. While prep
+is the bottleneck it therefore takes the tiles grant by grant in the order of
+the turns, and the issue follows that order (section 2.8). The rules fix only
+the order of prep's work and cannot make up for a prep that is slower than
+the engines for long.
 
 2.5 Dispatch
 ------------

@@ -31,6 +31,7 @@ SEEDS = {
     "fairness_paced_tile33": 4015,
     "fairness_paced_tile16": 4016,
     "fairness_paced_mixed": 4017,
+    "fairness_paced_mixed_prep": 4017,
 }
 
 FLAG_PRIORS = 1
@@ -43,7 +44,7 @@ CHAIN_DRAW_LIMIT = 2000
 # tiles in the short-tile file of prep_bound_cell, replayed while the others run
 PREP_BOUND_TILES = 32
 
-# tiles per cell in the two parts of fairness_paced_mixed
+# tiles per cell in fairness_paced_mixed (part 0) and fairness_paced_mixed_prep (part 1)
 PACED_MIXED_TILES = [[48, 20, 100, 24], [8, 40, 57, 200]]
 
 # SNR per bits per axis, high enough that most draws clear the margins
@@ -544,6 +545,7 @@ CASES = {
     "fairness_paced_tile33": fairness_paced,
     "fairness_paced_tile16": fairness_paced_tile16,
     "fairness_paced_mixed": fairness_paced_mixed,
+    "fairness_paced_mixed_prep": fairness_paced_mixed,
     "weight_change": fairness,
     "start_latency": start_latency,
     "isolation_format": isolation_format,

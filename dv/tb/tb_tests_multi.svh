@@ -1444,22 +1444,21 @@
     end
   endtask
 
-  // Tiles of 48, 20, 100 and 24 vectors on cells 0-3 (phase 0), then of 8, 40,
-  // 57 and 200 (phase 1). At about 112 cycles per tile and the weighted shares,
-  // prep needs 3.3 cycles per vector in the first part, under the 4 of two
-  // engines, but 5.6 and 4.7 for the vectors of cells 1 and 3, so prep-bound and
-  // engine-bound turns alternate. The second part needs 8 cycles per vector and
-  // is prep-bound throughout, with cell 0 taking seven eighths of prep's time.
-  task automatic test_fairness_paced_mixed();
+  // Tiles of 48, 20, 100 and 24 vectors on cells 0-3 (phase 0), or of 8, 40, 57
+  // and 200 (phase 1, fairness_paced_mixed_prep). At about 112 cycles per tile
+  // and the weighted shares, prep needs 3.3 cycles per vector in the first
+  // part, under the 4 of two engines, but 5.6 and 4.7 for the vectors of cells
+  // 1 and 3, so prep-bound and engine-bound turns alternate. The second part
+  // needs 8 cycles per vector, with cell 0 taking seven eighths of prep's time,
+  // while the tiles of cell 3 need almost none.
+  task automatic test_fairness_paced_mixed(input int part);
     phase_t p[4];
     read_phases();
     quiet_streams();
-    for (int part = 0; part < 2; part++) begin
-      for (int c = 0; c < 4; c++) p[c] = find_phase(c, part);
-      for (int i = 0; i < $size(PacedSeedsMixed, 2); i++) begin
-        paced_run(p, PacedLongTiles, PacedSeedsMixed[part][i],
-                  $sformatf("paced_mixed%0d_seed%0d", part, PacedSeedsMixed[part][i]));
-      end
+    for (int c = 0; c < 4; c++) p[c] = find_phase(c, part);
+    for (int i = 0; i < $size(PacedSeedsMixed, 2); i++) begin
+      paced_run(p, PacedLongTiles, PacedSeedsMixed[part][i],
+                $sformatf("paced_mixed%0d_seed%0d", part, PacedSeedsMixed[part][i]));
     end
   endtask
 
@@ -1744,7 +1743,7 @@
       "fairness", "fairness_rate_window": return 1_500_000;
       "fairness_paced_tile32", "fairness_paced_tile33": return 1_000_000;
       "fairness_paced_tile16": return 1_500_000;
-      "fairness_paced_mixed": return 2_000_000;
+      "fairness_paced_mixed", "fairness_paced_mixed_prep": return 2_000_000;
       "throughput_64qam", "throughput_k32", "start_latency", "isolation_stall": return 600_000;
       "prep_bound_cell": return 1_000_000;
       default: return 400_000;
@@ -1756,7 +1755,7 @@
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
       "reset_midtraffic", "throughput_64qam", "throughput_k32", "fairness", "fairness_rate_window",
       "fairness_paced_tile32", "fairness_paced_tile33", "fairness_paced_tile16", "fairness_paced_mixed",
-      "start_latency", "weight_change", "prep_bound_cell":
+      "fairness_paced_mixed_prep", "start_latency", "weight_change", "prep_bound_cell":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -1777,7 +1776,8 @@
       "fairness_paced_tile32": test_fairness_paced(1'b0);
       "fairness_paced_tile33": test_fairness_paced(1'b1);
       "fairness_paced_tile16": test_fairness_paced_tile16();
-      "fairness_paced_mixed": test_fairness_paced_mixed();
+      "fairness_paced_mixed": test_fairness_paced_mixed(0);
+      "fairness_paced_mixed_prep": test_fairness_paced_mixed(1);
       "weight_change": test_weight_change();
       "start_latency": test_start_latency();
       "prep_bound_cell": test_prep_bound_cell();

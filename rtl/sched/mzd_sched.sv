@@ -230,6 +230,7 @@ module mzd_sched
   logic [  NumCells-1:0] jobs_full;
   logic [  NumCells-1:0] unreleased;
   logic [NumEngines-1:0] ref_space;
+  logic [NumEngines-1:0] engine_dry;
   logic [NumEngines-1:0] queue_space;
 
   mzd_sched_dwrr #(
@@ -248,6 +249,7 @@ module mzd_sched
       .cur_meta_i        (cur_meta),
       .jobs_full_i       (jobs_full),
       .engine_space_i    (ref_space & queue_space),
+      .engine_dry_i      (engine_dry),
       .job_valid_o       (job_valid_o),
       .job_o             (job_o),
       .job_ready_i       (job_ready_i),
@@ -327,6 +329,7 @@ module mzd_sched
       .jobs_empty_o      (jobs_empty),
       .unreleased_o      (unreleased),
       .engine_space_o    (ref_space),
+      .engine_dry_o      (engine_dry),
       .release_valid_o   (release_valid_o),
       .release_cell_o    (release_cell_o),
       .release_beats_o   (release_beats_o),

@@ -31,6 +31,7 @@ module mzd_sched_dwrr
     // room for another job
     input  logic            [  NumCells-1:0]                jobs_full_i,
     input  logic            [NumEngines-1:0]                engine_space_i,
+    input  logic            [NumEngines-1:0]                engine_dry_i,
     // engines
     output logic            [NumEngines-1:0]                job_valid_o,
     output mzd_job_t        [NumEngines-1:0]                job_o,
@@ -352,12 +353,24 @@ module mzd_sched_dwrr
   end
 
   // A turn that started with its deficit in ready contexts and tiles in prep
-  // waits for a tile that prep has taken. Prep finishes its tiles in order, so
-  // the wait is bounded by two tiles of prep. Any other turn ends at a context
-  // that is not ready.
+  // waits for a tile that prep has taken, unless an engine has read all input
+  // of its jobs while another cell could take the turn. Prep finishes its
+  // tiles in order, so the wait is bounded by two tiles of prep. Any other
+  // turn ends at a context that is not ready.
   logic prep_wait;
+  logic others_ready;
 
-  assign prep_wait = turn_held_q && !load_ready_q && load_reserved_q && !present_zero_q;
+  always_comb begin
+    others_ready = 1'b0;
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      if (CellIdxW'(c) != turn_cell_q && (candidate[c] || resume[c])) begin
+        others_ready = 1'b1;
+      end
+    end
+  end
+
+  assign prep_wait = turn_held_q && !load_ready_q && load_reserved_q && !present_zero_q
+                  && !(others_ready && engine_dry_i != '0);
 
   // ===========================================================================
   // Engine choice and issue
