@@ -352,14 +352,14 @@ four layers gives jobs of 21 vectors.
 
 Deficit weighted round robin over cells picks whose jobs are issued.
 Ordinary turns pass in cell order, starting after the cell of the last
-ordinary turn. The next turn is chosen only when some engine can take a job,
-so a cell whose context becomes ready while the engines are full is not
-passed over. A cell is a candidate for a turn when it is ACTIVE, has input
-that has not been issued, and one of the following holds:
+ordinary turn. While a backlogged cell is not a candidate, the next turn is
+chosen only once an engine can take a job, so that cell is not passed over
+while the engines are still busy. A cell is a candidate for a turn when it is
+ACTIVE, has input that has not been issued, and one of the following holds:
 
-* its current tile is ready, and its ready contexts and reserved slots hold
-  the deficit that its turn starts with, counted in vectors with no count
-  pending (section 2.2),
+* its ready contexts and reserved slots hold the deficit that its turn starts
+  with, counted in vectors with no count pending (section 2.2), and its
+  current tile is ready or every engine still has input of its jobs to read,
 * all its unissued vectors present lie in ready contexts and none of its
   slots is reserved,
 * all four of its slots hold ready tiles with jobs left.
@@ -383,10 +383,13 @@ The deficit follows the rules below.
   a backlogged cell receives exactly 32 x weight vectors per grant.
 * The turn ends when the cell is not eligible or its deficit is zero. When
   the context of the cell's current tile is not ready, a turn that started on
-  the first condition waits for it if prep has taken the tile. Prep finishes
-  its tiles in order, so the wait lasts at most about two tiles of prep. Any
-  other turn ends at its check step, the cell keeps its deficit and the turn
-  counts as cut short. No turn waits for a tile that prep has not taken.
+  the first condition waits for it if prep has taken the tile, unless an
+  engine has read all the input of its jobs while another cell is a
+  candidate. Prep finishes its tiles in order, so the wait lasts at most
+  about two tiles of prep, and it never leaves an engine without input while
+  another cell could be served. Any other turn ends at its check step, the
+  cell keeps its deficit and the turn counts as cut short. No turn waits for
+  a tile that prep has not taken.
 * A turn cut short is completed by the deficit the cell kept, with no new
   grant. It resumes ahead of the other cells as soon as the cell's ready
   contexts hold that deficit or fill all four slots, and such a turn leaves

@@ -164,6 +164,7 @@ module mzd_sched_dwrr
   logic           [    CellIdxW-1:0]                resume_pick;
   logic                                             resume_turn;
   logic                                             turn_go;
+  logic                                             others_waiting;
   logic                                             engine_found;
   logic           [    NumCells-1:0]                unused_candidate_grant;
   logic           [    NumCells-1:0]                unused_resume_grant;
@@ -194,7 +195,7 @@ module mzd_sched_dwrr
       // contexts against the turn
       present[c] = vec_count_q[c] - dispatched_q[c];
       held_vectors = (ReadyVecW + 1)'(ready_q[c]) + (ReadyVecW + 1)'(vectors_reserved_i[c]);
-      covered[c] = cur_ready_i[c] && !count_pending_i[c]
+      covered[c] = (cur_ready_i[c] || engine_dry_i == '0) && !count_pending_i[c]
                 && held_vectors >= (ReadyVecW + 1)'(start_deficit[c]);
       drained[c] = present[c] <= VecCountW'(ready_q[c]) && tiles_reserved_i[c] == '0;
       slots_full[c] = tiles_ready_i[c] == (CtxSlotW + 1)'(CtxSlots);
@@ -234,10 +235,19 @@ module mzd_sched_dwrr
 
   assign resume_turn = resume_valid;
 
-  // The next turn is chosen only once an engine can take a job, so a cell
-  // whose context becomes ready while the engines are full is not passed over.
-  assign turn_go = turn_state_q == TurnIdle && engine_found;
+  // While another backlogged cell waits for prep, the next turn is chosen only
+  // once an engine can take a job, so that cell is not passed over while the
+  // engines are still busy. Otherwise the turn is chosen at once.
+  always_comb begin
+    others_waiting = 1'b0;
+    for (int unsigned c = 0; c < NumCells; c++) begin
+      if (cell_state_i[c] == CellActive && present[c] != '0 && !candidate[c]) begin
+        others_waiting = 1'b1;
+      end
+    end
+  end
 
+  assign turn_go = turn_state_q == TurnIdle && (engine_found || resume_valid || !others_waiting);
 
   // ===========================================================================
   // Job sizing
@@ -370,7 +380,7 @@ module mzd_sched_dwrr
   end
 
   assign prep_wait = turn_held_q && !load_ready_q && load_reserved_q && !present_zero_q
-                  && !(others_ready && engine_dry_i != '0);
+                  && load_deficit_q != '0 && !(others_ready && engine_dry_i != '0);
 
   // ===========================================================================
   // Engine choice and issue

@@ -761,7 +761,12 @@ initial begin
   cycle = 0;
 
   // the fairness cases have their own target in the test list
-  if ($test$plusargs("fairness")) begin
+  if ($test$plusargs("fairness_mixed")) begin
+    foreach (ArriveSeeds[i]) begin
+      test_fairness($sformatf("sched_dwrr_fairness_mixed/%0d", ArriveSeeds[i]), 16, 0,
+                    PrepWaitSlow, 0, 0, 0, ArriveSeeds[i], 1'b1);
+    end
+  end else if ($test$plusargs("fairness")) begin
     test_fairness("sched_dwrr_fairness", 256, 1, 16);
     test_fairness("sched_dwrr_fairness_tile32", 32, 0, PrepWaitSlow);
     test_fairness("sched_dwrr_fairness_tile32_lead", 32, 0, PrepWaitSlow, 'b0001, 1);
@@ -776,10 +781,6 @@ initial begin
     foreach (ArriveSeeds[i]) begin
       test_fairness($sformatf("sched_dwrr_fairness_tile16/%0d", ArriveSeeds[i]), 16, 0,
                     PrepWaitSlow, 0, 0, 0, ArriveSeeds[i]);
-    end
-    foreach (ArriveSeeds[i]) begin
-      test_fairness($sformatf("sched_dwrr_fairness_mixed/%0d", ArriveSeeds[i]), 16, 0,
-                    PrepWaitSlow, 0, 0, 0, ArriveSeeds[i], 1'b1);
     end
   end else begin
     test_state();

@@ -24,12 +24,13 @@ SCHED_TB  := dv/unit/sched/tb_mzd_sched.sv \
              dv/formal/sched_stream/mzd_sched_stream_sva.sv \
              dv/formal/sched_slots/mzd_sched_slots_sva.sv
 
-.PHONY: all run run-fairness
+.PHONY: all run run-fairness run-fairness-mixed
 all: run
 
-# The fairness run builds in its own folder because the test list starts it
-# alongside the main run.
-$(BUILD)/obj/Vtb_mzd_sched $(BUILD)/fairness/obj/Vtb_mzd_sched: $(SCHED_RTL) $(SCHED_TB) \
+# The fairness runs build in their own folders because the test list starts
+# them alongside the main run.
+$(BUILD)/obj/Vtb_mzd_sched $(BUILD)/fairness/obj/Vtb_mzd_sched $(BUILD)/mixed/obj/Vtb_mzd_sched: \
+    $(SCHED_RTL) $(SCHED_TB) \
     dv/unit/sched/tb_mzd_sched_tests.svh
 	mkdir -p $(@D)
 	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -x-assign unique -x-initial unique \
@@ -40,3 +41,6 @@ run: $(BUILD)/obj/Vtb_mzd_sched
 
 run-fairness: $(BUILD)/fairness/obj/Vtb_mzd_sched
 	$(BUILD)/fairness/obj/Vtb_mzd_sched +verilator+rand+reset+2 +fairness $(call coverage_file,sched_fairness)
+
+run-fairness-mixed: $(BUILD)/mixed/obj/Vtb_mzd_sched
+	$(BUILD)/mixed/obj/Vtb_mzd_sched +verilator+rand+reset+2 +fairness_mixed $(call coverage_file,sched_fairness_mixed)
