@@ -599,40 +599,57 @@ Cell  Weight  Tiles of 256    Tiles of 32     Limit
 
 Every window from record 512 on holds exactly the share in both parts.
 
-``make test-top-fairness_paced_tile32`` and
-``make test-top-fairness_paced_tile33`` enable the four cells while the
-sender is already running and interleave their input beats 4:2:1:1 from the
-enables on, on four and three seeds. The first uses 32-vector tiles on every
-cell. The second uses 256-vector tiles on cells 0 to 2 and 33-vector tiles on
-cell 3, so cell 3's turns are issued as jobs of 1 and 31, 2 and 30 and so on.
-The table gives the worst windows.
+The paced tests enable the four cells while the sender is already running
+and interleave their input beats 4:2:1:1 from the enables on. Each uses the
+rings above, 64-QAM, K 16, Nt 4 and Nr 8 with one beat per vector packet, and
+its own tile sizes, listed in the following table.
 
-====  ======  ===============  ====================  ===========
-Cell  Weight  Tiles of 32      Tiles of 256 and 33   Limit
-====  ======  ===============  ====================  ===========
-0     4       4,128            4,065                 4,096 +-81
-1     2       2,016            2,058 to 2,064        2,048 +-40
-2     1       1,024            1,040 to 1,044        1,024 +-20
-3     1       1,024            1,055                 1,024 +-20
-====  ======  ===============  ====================  ===========
+=========================================  ===============================  =====
+Test                                       Tiles of cells 0, 1, 2 and 3     Seeds
+=========================================  ===============================  =====
+``make test-top-fairness_paced_tile32``    32, 32, 32, 32                   4
+``make test-top-fairness_paced_tile33``    256, 256, 256, 33                3
+``make test-top-fairness_paced_tile16``    16, 16, 16, 16                   3
+``make test-top-fairness_paced_mixed``     48, 20, 100, 24                  2
+=========================================  ===============================  =====
 
-The second test misses the limit for cell 3 in 22 windows, which start
-within the first 330 records. Counted in issue order, its jobs give windows
-of exactly the share. The records leave in another order because a job goes
-to the lowest-numbered engine with room. A 1-vector job of cell 3 can take
-one engine while the 31-vector job of the same turn waits behind a 32-vector
-job on the other, so a job of cell 0 issued later leaves ahead of it. The
-share limit therefore holds at the output only while the engines finish the
-jobs of a round in about the order of issue, which whole 32-vector jobs do.
+With tiles of 33, cell 3's turns are issued as jobs of 1 and 31, 2 and 30
+and so on. With tiles of 16, prep takes about 112 cycles per tile and
+supplies about 0.14 vectors per cycle, so it sets the pace of the whole run.
+With the mixed tiles, prep-bound and engine-bound turns alternate. The
+records leave in the order in which their jobs were issued (section 2.6), so
+the windows at the output follow the issue order. The table gives the worst
+windows, which are the same on every seed.
+
+====  ======  =========  ==============  =========  =========  ===========
+Cell  Weight  Tiles 32   Tiles 256, 33   Tiles 16   Mixed      Limit
+====  ======  =========  ==============  =========  =========  ===========
+0     4       4,128      4,096           4,096      4,096      4,096 +-81
+1     2       2,016      2,048           2,048      2,048      2,048 +-40
+2     1       1,024      1,024           1,024      1,024      1,024 +-20
+3     1       1,024      1,024           1,024      1,024      1,024 +-20
+====  ======  =========  ==============  =========  =========  ===========
+
+The share limit holds while prep can supply every cell at its share with the
+engines busy, or while prep bounds every cell alike. It does not hold when
+prep bounds one cell and not the others, because a turn never waits for a
+tile that prep has not taken while another cell could be served (section
+2.4). ``make test-top-fairness_paced_mixed_prep`` runs cells 0 to 3 on tiles
+of 8, 40, 57 and 200 vectors on two seeds. Cell 0 would need seven eighths of
+prep's time, and the engines serve cells 1 to 3 beyond their shares instead.
+Its worst windows are 1,400, 3,264, 1,824 and 2,080 records, and it is a
+listed known failure. ``top:prep_bound_cell`` (section 2.10) measures the
+same trade from the other side.
 
 The limit holds in builds of one or two engines with rings sized as above.
 With four engines (the 8/16/32/4 corner) the shares are set elsewhere. At
 K = 16 and 64-QAM four engines make 2-beat records at one beat per cycle,
-which is the whole output port, and the drain's record-by-record round robin
-then gives two backlogged cells at weights 3:1 half each. At K = 32 a cell of
+which is the whole output port, so the records of backlogged cells wait in
+their rings and the drain's order sets the shares. At K = 32 a cell of
 weight 3 or 4 fills its eight-entry job FIFO and its output ring and loses
-turns. Weights 4:2:1:1 then gave windows from 800 to 4,352 records, and
-weights 3:1 a share of 0.61 to 0.63 for the weight-3 cell. No test of
+turns. Before records left in commit order, weights 4:2:1:1 gave windows
+from 800 to 4,352 records in that build, and weights 3:1 a share of 0.61 to
+0.63 for the weight-3 cell. They were not measured again, and no test of
 ``make test`` measures shares in that build.
 
 A cell that stalls its output, breaks the packet format or sends tiles that

@@ -147,7 +147,7 @@ module mzd_prep
         end
       end else if (visit_end) begin
         visit_left_q <= '0;
-      end else if (header_beat && front_cell_q == CellW'(visit_cell_q)) begin
+      end else if (header_beat) begin
         visit_left_q <= (visit_left_q > PrepWantW'(header_count)) ?
             visit_left_q - PrepWantW'(header_count) : '0;
       end
