@@ -708,13 +708,23 @@ module mzd_sched_dwrr
       need[c] = want[c] != '0 && servable[c];
       current_wait = current_wait | (want_current[c] && servable[c]);
     end
+    // cells in round order from the one after round_cell_q, up to c
     for (int unsigned c = 0; c < NumCells; c++) begin
-      int unsigned other;
+      logic reached;
       earlier_need[c] = 1'b0;
-      other = (int'(round_cell_q) + 1) % NumCells;
-      while (other != c) begin
-        earlier_need[c] = earlier_need[c] | need[other];
-        other = (other + 1) % NumCells;
+      reached = 1'b0;
+      for (int unsigned step = 1; step <= NumCells; step++) begin
+        logic [CellIdxW:0] other;
+        other = (CellIdxW + 1)'(round_cell_q) + (CellIdxW + 1)'(step);
+        if (other >= (CellIdxW + 1)'(NumCells)) begin
+          other = other - (CellIdxW + 1)'(NumCells);
+        end
+        if (other == (CellIdxW + 1)'(c)) begin
+          reached = 1'b1;
+        end
+        if (!reached) begin
+          earlier_need[c] = earlier_need[c] | need[CellIdxW'(other)];
+        end
       end
     end
   end
