@@ -11,7 +11,8 @@ Design Review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added R13
-to R17, and a reading of the scheduler as built added R18. Each row gives the
+to R17, a reading of the scheduler as built added R18, and defects found in
+the built design added R19 to R21. Each row gives the
 failing case, its severity, the fix that the design carries, the test or run
 that covers it and its state for release 1.0.
 
@@ -331,9 +332,51 @@ The table lists every finding.
        prep-bound cell. It counts a prep wait only after a dispatch
        allowance that is taken from the formal document. The share of the
        prep-bound cell itself is not measured.
-     - Fixed, partly answered. The share of a cell with tiles under 32
-       vectors while prep is the bottleneck is open, as README lists under
-       known issues.
+     - Fixed, partly answered. The shares of cells that prep bounds alike
+       are met (R19). A cell bound by prep beside cells that are not keeps
+       less than its share (R20).
+   * - R19
+     - Every cell sends tiles of 16 vectors and prep, at about 112 cycles a
+       tile, is the bottleneck. A reserved slot counts as 32 vectors, so a
+       cell whose only tile is in prep starts a turn and ends it at once, and
+       prep asks for half the tiles of a grant. The order in which prep
+       finishes tiles sets the shares, 3,072, 2,048, 1,536 and 1,536 records
+       against 4,096, 2,048, 1,024 and 1,024.
+     - Serious
+     - Prep reports each tile's vector count from its header, so the turns
+       and prep requests count reserved tiles by their real vectors. A turn
+       that started on its held vectors waits for a tile that prep has taken,
+       a cut turn resumes ahead of the round, the rest of a started grant is
+       asked of prep first and next grants in the order of the turns.
+     - ``unit:sched/run-fairness`` (``sched_dwrr_fairness_tile16``),
+       ``make test-top-fairness_paced_tile16``,
+       ``make test-top-fairness_paced_mixed``. The windows at the output must
+       hold every cell's share within 2 %.
+     - Fixed, tested. ``unit:sched/run-fairness-mixed`` misses the limit in
+       the first 12 windows of issued vectors and is a listed known failure.
+   * - R20
+     - Cell 0 at weight 4 sends tiles of 8 vectors and needs seven eighths of
+       prep's time, while cells 1 to 3 send tiles of 40, 57 and 200 vectors.
+       The shares can be met only by leaving the engines idle while cells 1
+       to 3 could be served.
+     - Moderate
+     - None. R18 keeps the engines serving the other cells, so cell 0 gets
+       less than its share.
+     - ``make test-top-fairness_paced_mixed_prep``, a listed known failure.
+     - Open, accepted.
+   * - R21
+     - The register readies of mzd_csr follow BREADY and RREADY, and those of
+       mzd_ldpc_csr follow the valids, within one cycle. The AMBA AXI
+       specification, section A3.1.1, allows no combinational path from an
+       input to an output of an interface.
+     - Serious
+     - The readies are formed from registers only. A write address or data
+       beat that arrives alone at the LDPC port is held in a register.
+     - ``make test-unit-csr``, ``unit:ldpc_top`` (``bus_timing``),
+       ``make test-top-regs_no_comb_path``, ``unit:ldpc_top/run-regs``. The
+       inputs change between clock edges, and any output that moves before
+       the next edge fails the test.
+     - Fixed, tested.
 
 2. State for Release 1.0
 ========================

@@ -571,10 +571,21 @@ Test                                 Traffic
 ``sched_dwrr_fairness_tile33/s``     as the previous test with 256-vector
                                      tiles on cells 0 to 2 and 33-vector tiles
                                      on cell 3
+``sched_dwrr_fairness_tile16/s``     as ``sched_dwrr_fairness_arrival/s`` with
+                                     16-vector tiles on every cell, so prep is
+                                     the bottleneck
+``sched_dwrr_fairness_mixed/s``      the same with tiles of 48, 20, 100 and 24
+                                     vectors on cells 0 to 3, under
+                                     ``unit:sched/run-fairness-mixed``
 ===================================  ==========================================
 
-Every run gives the same worst window, exactly the share of each cell, as
-listed below.
+Every run of ``unit:sched/run-fairness`` gives the same worst window, exactly
+the share of each cell, as listed below. ``unit:sched/run-fairness-mixed``
+misses the limit in its first 12 windows on every seed, with 1,056 vectors of
+cell 3, and holds the shares from there on. Cells 2 and 3 take their second
+grants while prep still works on the first tiles of cells 0 and 1, and the
+first job of cell 3 starts the windows after those grants. It is a listed
+known failure.
 
 ====  ======  ============  ===========
 Cell  Weight  Worst window  Limit
@@ -591,13 +602,13 @@ the worst window of each cell.
 ====  ======  ==============  ==============  ===========
 Cell  Weight  Tiles of 256    Tiles of 32     Limit
 ====  ======  ==============  ==============  ===========
-0     4       4,096           4,128           4,096 +-81
-1     2       2,048           2,016           2,048 +-40
+0     4       4,096           4,096           4,096 +-81
+1     2       2,048           2,048           2,048 +-40
 2     1       1,024           1,024           1,024 +-20
 3     1       1,024           1,024           1,024 +-20
 ====  ======  ==============  ==============  ===========
 
-Every window from record 512 on holds exactly the share in both parts.
+Every window holds exactly the share in both parts.
 
 The paced tests enable the four cells while the sender is already running
 and interleave their input beats 4:2:1:1 from the enables on. Each uses the
@@ -624,8 +635,8 @@ windows, which are the same on every seed.
 ====  ======  =========  ==============  =========  =========  ===========
 Cell  Weight  Tiles 32   Tiles 256, 33   Tiles 16   Mixed      Limit
 ====  ======  =========  ==============  =========  =========  ===========
-0     4       4,128      4,096           4,096      4,096      4,096 +-81
-1     2       2,016      2,048           2,048      2,048      2,048 +-40
+0     4       4,096      4,096           4,096      4,096      4,096 +-81
+1     2       2,048      2,048           2,048      2,048      2,048 +-40
 2     1       1,024      1,024           1,024      1,024      1,024 +-20
 3     1       1,024      1,024           1,024      1,024      1,024 +-20
 ====  ======  =========  ==============  =========  =========  ===========
@@ -637,7 +648,7 @@ tile that prep has not taken while another cell could be served (section
 2.4). ``make test-top-fairness_paced_mixed_prep`` runs cells 0 to 3 on tiles
 of 8, 40, 57 and 200 vectors on two seeds. Cell 0 would need seven eighths of
 prep's time, and the engines serve cells 1 to 3 beyond their shares instead.
-Its worst windows are 1,400, 3,264, 1,824 and 2,080 records, and it is a
+Its worst windows are 1,344, 3,304, 1,760 and 2,048 records, and it is a
 listed known failure. ``top:prep_bound_cell`` (section 2.10) measures the
 same trade from the other side.
 
@@ -670,8 +681,8 @@ start-up). Every cell must send a record after the rate window ends, so that
 both rates are measured while all four cells are backlogged, and
 ``top:fairness_rate_window`` checks this. In ``make test-top-fairness`` both
 runs reach 0.2505 vectors per cycle, so the cost is 0.0000 %. In
-``make test-top-fairness_rate_window`` the earliest last record (cell 0 in the
-idle-cell run) leaves 2,810 cycles after its window ends.
+``make test-top-fairness_rate_window`` the earliest last record (cell 1 in the
+idle-cell run) leaves 8,083 cycles after its window ends.
 
 The 112-beat output rings of cells 2 and 3 hold 56 records, fewer than two
 32-vector jobs. A cell that finds the records of its previous job still
@@ -808,13 +819,13 @@ none.
 =============================================  ============  ============
 Figure                                         Cell 3 idle   Cell 3 busy
 =============================================  ============  ============
-Rate of cells 0 to 2 (vectors/cycle)           0.2500        0.2093
-Rate of cell 3 (vectors/cycle)                 none          0.0118
-Share S of cell 3                              none          15.93 %
-Lost cycles, job_shorter_than_quantum          0             6,416
-Lost cycles, dispatch_in_progress              0             170
+Rate of cells 0 to 2 (vectors/cycle)           0.2500        0.2058
+Rate of cell 3 (vectors/cycle)                 none          0.0123
+Share S of cell 3                              none          17.16 %
+Lost cycles, job_shorter_than_quantum          0             7,142
+Lost cycles, dispatch_in_progress              0             178
 Lost cycles, tile_context_not_ready            0             0
-Cost beyond the cycles of cell 3                             0.44 %
+Cost beyond the cycles of cell 3                             0.60 %
 =============================================  ============  ============
 
 Every lost cycle of the second run lies next to a job of cell 3, so every
@@ -823,9 +834,9 @@ at the output port while S is counted at the engines, so the figure is off
 by the change in the vectors of cells 0 to 2 in flight between the two ends
 of the window, which can be a whole 32-vector job. The window is therefore
 6,144 records long, where one job moves the cost by 0.5 %. With a window of
-1,536 records (2, 4 and 2 tiles) the same RTL gave 2.04 %, because the
+1,536 records (2, 4 and 2 tiles) an earlier RTL gave 2.04 %, because the
 engines issued 1,568 vectors of cells 0 to 2 in the window and 1,536 of
-their records left. With the earlier rule, under which a turn waited for a
+their records left. With an earlier rule, under which a turn waited for a
 context in prep, the test lost 75,576 engine cycles to prep waits in the
 shorter window, and cells 0 to 2 ran at 0.0200 vectors/cycle, a cost of
 86.02 % with S at 42.8 %.
@@ -842,16 +853,19 @@ vector per engine.
 2.11 Verification
 -----------------
 
-The unit testbench models the ingress counters, prep (with the cell order of
-mzd_prep, driven by ``prep_want_o``), the engines and the drain, and checks
-every job, read request, context word, release and commit against its own
-model of each cell. The assertions ``a_turn_never_waits`` and
+The unit testbench models the ingress counters, prep (with the cell order and
+the count report of mzd_prep, driven by ``prep_want_o``), the engines and the
+drain, and checks every job, read request, context word, release and commit
+against its own model of each cell. The assertions
+``a_turn_waits_for_prep_only``, ``a_wait_on_taken_tile`` and
 ``a_prep_keeps_deficit`` of mzd_sched_dwrr check the turn end of section 2.4
 in every test, and ``a_cut_turn_no_grant`` and ``a_covered_turn_whole`` check
 that a cut turn gets no new grant and that a turn started on ready contexts
-alone is never cut by a context in prep. The table lists the results of
-``make test-unit-sched`` and, for the fairness tests, which run on their own,
-of ``make -f dv/unit/sched/unit.mk run-fairness``.
+alone is never cut by a context in prep. ``a_count_for_reserved`` of
+mzd_sched_slots checks that every count report finds its slot reserved and
+without a count. The table lists the results of ``make test-unit-sched`` and,
+for the fairness tests, which run on their own, of
+``make -f dv/unit/sched/unit.mk run-fairness``.
 
 =============================== ===================================================================
 Test                            Result
@@ -864,7 +878,7 @@ sched_mod_change                64-beat output ring: 32-vector jobs at 64-QAM, 2
 sched_deficit_keep              cell of weight 2 blocked by its output ring after one 32-vector
                                 job holds deficit 32 for 6,000 cycles while the other cell runs
                                 47 jobs
-sched_order_two_engines         72 jobs of one cell, 49 finished ahead of an older job, releases
+sched_order_two_engines         72 jobs of one cell, 48 finished ahead of an older job, releases
                                 and commits in issue order
 sched_flush                     held 300 cycles by each of prep, jobs and drain alone
 sched_fault_quarantine          no job of the faulted cell after the fault, the others keep running
@@ -872,8 +886,8 @@ sched_flush_reenable_turn       flush in the turn start, cleared in the load cyc
                                 with ``cell_clear_o``: no job issued in the next 200 cycles, and
                                 the next tile is dispatched
 sched_start_latency             worst 492 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation             16,385 context words of 658 jobs matched the cell and tile of
-                                their job, 595 engine cycles without a job in 2 x 30,000
+sched_ctx_isolation             16,256 context words of 652 jobs matched the cell and tile of
+                                their job, 772 engine cycles without a job in 2 x 30,000
 sched_dwrr_fairness             worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 256-vector
                                 tiles (section 2.8), 3.99 cycles per vector
 sched_dwrr_fairness_tile32      worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 32-vector
@@ -881,5 +895,7 @@ sched_dwrr_fairness_tile32      worst windows 4,096, 2,048, 1,024 and 1,024 vect
 sched_dwrr_fairness_tile32_lead the same after a lead phase of cell 0 alone, 4.00 cycles per vector
 sched_dwrr_fairness_arrival/s   worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4
 sched_dwrr_fairness_tile33/s    worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4
+sched_dwrr_fairness_tile16/s    worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4,
+                                7.19 cycles per vector
 =============================== ===================================================================
 
