@@ -172,6 +172,8 @@ module mzd_sched_dwrr
   // A turn starts only when its ready contexts and the tiles in prep hold its
   // deficit, or when prep can add nothing to it, so the turns of other cells
   // do not move into the middle of it while prep has not yet taken its tiles.
+  // A turn whose first tile is still in prep starts only while every engine
+  // has input left to read, so its wait costs no engine cycle.
   // A turn cut short by a context in prep is completed by the deficit it kept,
   // with no new grant. It resumes ahead of the round once its ready contexts
   // hold that deficit or fill all four slots, so the grant is not pushed into
