@@ -480,15 +480,19 @@ mzd_csr predates the last change of its register readies. Run time
 is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
 resident set of one process of the run, as `/usr/bin/time -v` printed it.
 Simulations, syntheses or other layout runs shared the machine during every
-run apart from the second call of mzd_sched. NUM_CORES was 2 for the four blocks and mzd_csr, 3 for mzd_ingress and
-the reduced mzd_llr build, and 6 for the call of mzd_sched in the table.
+run, apart from the detailed routing of mzd_sched and mzd_ingress. NUM_CORES
+was 2 for the four blocks, mzd_csr and mzd_ldpc_csr, 3 for mzd_ingress and the
+reduced mzd_llr build, and 4 for mzd_sched. The register block of the LDPC
+decoder is laid out from the decoder's file list, which `MZD_FILELIST` gives
+as an absolute path.
 
 | Command | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Output hold WC (ps) | Output hold BC (ps) | Unrouted nets | DRC violations | Closed | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `make pnr PNR_TOP=mzd_csr` | 12,211 | 1,482.7 | 274.0 | 24.4 | 801.3 | 20.5 | 97.0 | 36.4 | 0 | 0 | yes | 1,559 s | 4.1 GB |
-| `make pnr PNR_TOP=mzd_sched` | 49,163 | 17,540.7 | 913.9 | 6.6 | 1,678.9 | 9.7 | 92.7 | 32.8 | 0 | 0 | yes | 2,024 s, resumed at detailed routing | 22.9 GB |
+| `make pnr PNR_TOP=mzd_csr` | 12,007 | 1,450.2 | 264.3 | 15.2 | 803.7 | 16.8 | 102.2 | 37.1 | 0 | 0 | yes | 1,445 s | 4.0 GB |
+| `MZD_FILELIST=$PWD/rtl/mzd_ldpc.f make pnr PNR_TOP=mzd_ldpc_csr` | 1,235 | 171.7 | 1,532.3 | 14.0 | 1,890.6 | 17.3 | 101.5 | 37.5 | 0 | 0 | yes | 221 s | 1.3 GB |
+| `make pnr PNR_TOP=mzd_sched` | 57,476 | 18,482.5 | 675.8 | 13.6 | 1,575.9 | 18.4 | 84.1 | 26.0 | 0 | 0 | yes | 4,966 s | 23.7 GB |
 | `make pnr PNR_TOP=mzd_ingress` | 49,343 | 17,873.2 | 932.4 | 37.9 | 1,132.6 | 1.4 | 99.1 | 35.6 | 0 | 0 | yes | 5,007 s | 22.5 GB |
-| `make pnr PNR_TOP=mzd_llr_build PNR_PARAMS="NumCells 1 KMax 4 NumEngines 1"` | 30,400 | 9,618.1 | 875.4 | 22.6 | 1,587.0 | 17.4 | 72.3 | 20.0 | 0 | 0 | yes | 2,856 s | 13.0 GB |
+| `make pnr PNR_TOP=mzd_llr_build PNR_PARAMS="NumCells 1 KMax 4 NumEngines 1"` | 30,500 | 9,611.9 | 868.4 | 27.9 | 1,587.0 | 20.5 | 78.3 | 22.9 | 0 | 0 | yes | 3,236 s | 13.5 GB |
 | `make pnr PNR_TOP=mzd_order_rank` | 5,562 | 722.6 | 1,075.3 | 20.1 | 1,661.3 | 16.0 | 97.8 | 36.2 | 0 | 0 | yes | 1,012 s | 2.5 GB |
 | `make pnr PNR_TOP=mzd_prep_recip` | 9,170 | 1,123.8 | 562.1 | 31.2 | 1,867.8 | 21.3 | 102.7 | 38.7 | 0 | 0 | yes | 1,362 s | 3.6 GB |
 | `make pnr PNR_TOP=mzd_chol_rsqrt_build` | 10,817 | 1,244.5 | 87.1 | 88.3 | 712.0 | 41.4 | 104.4 | 41.4 | 0 | 0 | yes | 1,715 s | 3.7 GB |
@@ -512,16 +516,17 @@ port delay on both sides.
 
 The RTL of each run is that of this README, apart from the layouts of the
 four blocks and of mzd_ingress, which read the RTL before the changes to the
-LLR calculation, the drain, the register block and the scheduler. None of
-those changes reaches a module of these five runs.
+LLR calculation, the drain, the register blocks, the scheduler and the cell
+choice of prep. None of those changes reaches a module of these five runs.
+The layouts of mzd_csr, mzd_ldpc_csr and the reduced mzd_llr build read the
+RTL before the last scheduler changes, which reach none of their modules, and
+mzd_sched read it before a change of comments only.
 
-The first call of mzd_sched ran with `NUM_CORES=2` on two cores beside a
-continuous integration run and was stopped in the second pass of detailed
-routing after about 63 minutes. The same command was called again with
-`NUM_CORES=6` on the same build folder, so the flow resumed at detailed
-routing with the machine to itself, and the run time in the table is that of
-the second call. The worst hold path of mzd_sched at WC, 6.6 ps, is the
-removal check of the reset port at a register of the retirement unit.
+mzd_sched ran in one call with `NUM_CORES=4`. Its detailed routing had the
+machine to itself and peaked at 23.7 GB, within about 1 GB of the machine's
+memory. Its setup slack at WC fell from 913.9 ps to 675.8 ps with the turn
+and prep rules counted in vectors, the second turn arbiter and the order FIFO
+of the retirement unit, which added about 8,300 cells.
 
 The following are not laid out:
 
@@ -874,14 +879,16 @@ build (8 cells, NR_MAX 16, K_MAX 16, 2 engines), the build corners 1/4/4/1
 and 8/16/32/4, the register header `sw/include/mzd_regs.h` and the
 testbenches, proofs and mutants that `.ci/run` runs. The ID register reads
 0x4D5A_0100 (MAJOR 1, MINOR 0). Every measured target under Measured Results
-is met.
+is met, apart from the fairness shares of `top:fairness_paced_mixed_prep`,
+where prep bounds one cell and not the others.
 
 The table lists each target that 1.0 misses or does not show, with its best
 figure.
 
 | Target | Best figure in 1.0 | Make target |
 |---|---|---|
-| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,549,340 cells, worst slack 497.4 ps before placement. Closed at both corners on the current SDC: mzd_csr (on the RTL before the last change of its readies), mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
+| The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,549,340 cells, worst slack 497.4 ps before placement. Closed at both corners on the current SDC: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
+| Weighted shares within 2 % in every window of 8,192 records, with one cell bound by prep and the others not | Cells 0 to 3 on tiles of 8, 40, 57 and 200 vectors: 1,344, 3,304, 1,760 and 2,048 records against 4,096, 2,048, 1,024 and 1,024. Every other fairness case meets the limit | `make test-top-fairness_paced_mixed_prep` |
 | The worked example of the reference document reproduced from its printed H and y | The printed MMSE outputs and the order 3, 1, 2, 4 are reproduced only with two signs of the printed inputs inverted, and `unit:order/run-printed` fails | `make test-unit-order` |
 | Gate-level simulation of the released RTL | Not run on the 1.0 RTL. The last netlist of the `1_4_4_1` build, from earlier RTL, passed `smoke_qpsk_short` (28 records) | `make gatesim` |
 | `.ci/run` within half an hour | 1,779 s (29 min 39 s) on six cores and 3,802 s (63 min) on two, all stages passed | `.ci/run` |
