@@ -16,6 +16,9 @@ module mzd_sched_slots_sva
     input logic            [NumCells-1:0]                cell_reset_i,
     input logic                                          slot_take_valid_i,
     input logic            [   CellW-1:0]                slot_take_cell_i,
+    input logic                                          slot_count_valid_i,
+    input logic            [   CellW-1:0]                slot_count_cell_i,
+    input logic            [TileVecW-1:0]                slot_count_i,
     input logic                                          ctx_done_valid_i,
     input logic            [   CellW-1:0]                ctx_done_cell_i,
     input mzd_tile_meta_t                                ctx_done_meta_i,
@@ -31,7 +34,10 @@ module mzd_sched_slots_sva
     input logic            [   CellW-1:0]                stream_end_cell_i,
     input logic            [CtxSlotW-1:0]                stream_end_slot_i,
     input logic            [NumCells-1:0][   CtxSlotW:0] tiles_ready_o,
-    input logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o
+    input logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o,
+    input logic            [NumCells-1:0][   CtxSlotW:0] tiles_reserved_o,
+    input logic            [NumCells-1:0][ReadyVecW-1:0] vectors_reserved_o,
+    input logic            [NumCells-1:0]                count_pending_o
 );
 
   // ===========================================================================
@@ -45,6 +51,12 @@ module mzd_sched_slots_sva
   int                  use_tile_q [NumCells];
   logic [    TagW-1:0] tags_q     [NumCells] [       $];
   int                  inflight_q [NumCells] [CtxSlots];
+
+  // per slot, a tile in prep and the count prep reported for it
+  int                  take_tile_q[NumCells];
+  logic                held_q     [NumCells] [CtxSlots];
+  logic                known_q    [NumCells] [CtxSlots];
+  int                  count_q    [NumCells] [CtxSlots];
 
   logic [NumCells-1:0] keep;
 
@@ -60,32 +72,53 @@ module mzd_sched_slots_sva
         reserved_q[c]  <= 0;
         fill_tile_q[c] <= 0;
         use_tile_q[c]  <= 0;
+        take_tile_q[c] <= 0;
         tags_q[c].delete();
         for (int s = 0; s < CtxSlots; s++) begin
           inflight_q[c][s] <= 0;
+          held_q[c][s]     <= 1'b0;
+          known_q[c][s]    <= 1'b0;
+          count_q[c][s]    <= 0;
         end
       end
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         logic take;
+        logic count;
         logic done;
         logic used;
-        take = slot_take_valid_i && int'(slot_take_cell_i) == c;
-        done = ctx_done_valid_i && int'(ctx_done_cell_i) == c;
-        used = use_valid_i && int'(use_cell_i) == c;
+        int   newest;
+        take   = slot_take_valid_i && int'(slot_take_cell_i) == c;
+        count  = slot_count_valid_i && int'(slot_count_cell_i) == c;
+        done   = ctx_done_valid_i && int'(ctx_done_cell_i) == c;
+        used   = use_valid_i && int'(use_cell_i) == c;
+        newest = (take_tile_q[c] + CtxSlots - 1) % CtxSlots;
         if (cell_reset_i[c]) begin
           reserved_q[c]  <= 0;
           fill_tile_q[c] <= 0;
           use_tile_q[c]  <= 0;
+          take_tile_q[c] <= 0;
           tags_q[c].delete();
           for (int s = 0; s < CtxSlots; s++) begin
             inflight_q[c][s] <= 0;
+            held_q[c][s]     <= 1'b0;
+            known_q[c][s]    <= 1'b0;
           end
         end else begin
           reserved_q[c] <= reserved_q[c] + int'(take) - int'(done);
           if (done && keep[c]) begin
             fill_tile_q[c] <= fill_tile_q[c] + 1;
             tags_q[c].push_back(ctx_done_meta_i.hdr.tag);
+            held_q[c][fill_tile_q[c]%CtxSlots] <= 1'b0;
+          end
+          if (count) begin
+            count_q[c][newest] <= int'(slot_count_i);
+            known_q[c][newest] <= 1'b1;
+          end
+          if (take) begin
+            held_q[c][take_tile_q[c]%CtxSlots]  <= 1'b1;
+            known_q[c][take_tile_q[c]%CtxSlots] <= 1'b0;
+            take_tile_q[c]                      <= take_tile_q[c] + 1;
           end
           if (used && use_last_i) begin
             use_tile_q[c] <= use_tile_q[c] + 1;
@@ -115,6 +148,7 @@ module mzd_sched_slots_sva
   logic [NumCells-1:0] cur_tag_ok;
   logic [NumCells-1:0] reset_ok;
   logic [NumCells-1:0] ready_count_ok;
+  logic [NumCells-1:0] reserved_count_ok;
   logic                stream_end_ok;
 
   always_comb begin
@@ -126,6 +160,24 @@ module mzd_sched_slots_sva
       cur_tag_ok[c] = tags_q[c].size() != 0 && cur_meta_o[c].hdr.tag == tags_q[c][0];
       ready_count_ok[c] = int'(tiles_ready_o[c]) == tags_q[c].size()
           && (!cur_ready_o[c] || vectors_ready_o[c] >= ReadyVecW'(cur_meta_o[c].hdr.count));
+      begin
+        int   tiles;
+        int   vectors;
+        logic pending;
+        tiles   = 0;
+        vectors = 0;
+        pending = 1'b0;
+        for (int s = 0; s < CtxSlots; s++) begin
+          if (held_q[c][s]) begin
+            tiles++;
+            if (known_q[c][s]) vectors += count_q[c][s];
+            else pending = 1'b1;
+          end
+        end
+        reserved_count_ok[c] = int'(tiles_reserved_o[c]) == tiles
+            && int'(tiles_reserved_o[c]) >= reserved_q[c]
+            && int'(vectors_reserved_o[c]) == vectors && count_pending_o[c] == pending;
+      end
       reset_ok[c] = reserved_q[c] == 0 && !keep[c];
       for (int s = 0; s < CtxSlots; s++) begin
         if (inflight_q[c][s] != 0) begin
@@ -168,6 +220,11 @@ module mzd_sched_slots_sva
     a_ready_first :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cur_ready_o[c] == (tiles_ready_o[c] != '0));
 
+    // the tiles in prep, the vectors of those whose count prep has reported,
+    // and whether one has no count yet
+    a_reserved_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_count_ok[c]);
+
     // neighbours: a cell restarts with no prep work and no stream left
     a_reset_clean :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cell_reset_i[c] |-> reset_ok[c]);
@@ -194,6 +251,9 @@ bind mzd_sched_slots mzd_sched_slots_sva #(
     .cell_reset_i      (cell_reset_i),
     .slot_take_valid_i (slot_take_valid_i),
     .slot_take_cell_i  (slot_take_cell_i),
+    .slot_count_valid_i(slot_count_valid_i),
+    .slot_count_cell_i (slot_count_cell_i),
+    .slot_count_i      (slot_count_i),
     .ctx_done_valid_i  (ctx_done_valid_i),
     .ctx_done_cell_i   (ctx_done_cell_i),
     .ctx_done_meta_i   (ctx_done_meta_i),
@@ -209,5 +269,8 @@ bind mzd_sched_slots mzd_sched_slots_sva #(
     .stream_end_cell_i (stream_end_cell_i),
     .stream_end_slot_i (stream_end_slot_i),
     .tiles_ready_o     (tiles_ready_o),
-    .vectors_ready_o   (vectors_ready_o)
+    .vectors_ready_o   (vectors_ready_o),
+    .tiles_reserved_o  (tiles_reserved_o),
+    .vectors_reserved_o(vectors_reserved_o),
+    .count_pending_o   (count_pending_o)
 );

@@ -11,6 +11,9 @@ module sched_slots_formal
     input logic            [         1:0] cell_reset_i,
     input logic                           slot_take_valid_i,
     input logic            [   CellW-1:0] slot_take_cell_i,
+    input logic                           slot_count_valid_i,
+    input logic            [   CellW-1:0] slot_count_cell_i,
+    input logic            [TileVecW-1:0] slot_count_i,
     input logic                           ctx_done_valid_i,
     input logic            [   CellW-1:0] ctx_done_cell_i,
     input mzd_tile_meta_t                 ctx_done_meta_i,
@@ -38,9 +41,11 @@ module sched_slots_formal
   logic           [NumCells-1:0][ CtxSlotW-1:0] cur_slot;
   mzd_tile_meta_t [NumCells-1:0]                cur_meta;
   logic           [NumCells-1:0][ CtxSlots-1:0] slot_live;
-  logic           [NumCells-1:0][   CtxSlotW:0] tiles_held;
   logic           [NumCells-1:0][   CtxSlotW:0] tiles_ready;
   logic           [NumCells-1:0][ReadyVecW-1:0] vectors_ready;
+  logic           [NumCells-1:0][   CtxSlotW:0] tiles_reserved;
+  logic           [NumCells-1:0][ReadyVecW-1:0] vectors_reserved;
+  logic           [NumCells-1:0]                count_pending;
 
   mzd_sched_slots #(
       .Cfg(Cfg)
@@ -52,6 +57,9 @@ module sched_slots_formal
       .slot_free_o       (slot_free),
       .slot_take_valid_i (slot_take_valid_i),
       .slot_take_cell_i  (slot_take_cell_i),
+      .slot_count_valid_i(slot_count_valid_i),
+      .slot_count_cell_i (slot_count_cell_i),
+      .slot_count_i      (slot_count_i),
       .ctx_done_valid_i  (ctx_done_valid_i),
       .ctx_done_cell_i   (ctx_done_cell_i),
       .ctx_done_meta_i   (ctx_done_meta_i),
@@ -67,9 +75,11 @@ module sched_slots_formal
       .stream_end_cell_i (stream_end_cell_i),
       .stream_end_slot_i (stream_end_slot_i),
       .slot_live_o       (slot_live),
-      .tiles_held_o      (tiles_held),
       .tiles_ready_o     (tiles_ready),
-      .vectors_ready_o   (vectors_ready)
+      .vectors_ready_o   (vectors_ready),
+      .tiles_reserved_o  (tiles_reserved),
+      .vectors_reserved_o(vectors_reserved),
+      .count_pending_o   (count_pending)
   );
 
   // ===========================================================================
@@ -89,7 +99,9 @@ module sched_slots_formal
   // ===========================================================================
 
   logic [NumCells-1:0]                    take;
+  logic [NumCells-1:0]                    count;
   logic [NumCells-1:0]                    done;
+  logic [NumCells-1:0]                    owed;
   logic [NumCells-1:0]                    keep;
   logic [NumCells-1:0]                    dispatch;
   logic [NumCells-1:0][         2:0]      reserved_q;
@@ -102,19 +114,25 @@ module sched_slots_formal
       .NumCells(NumCells),
       .TileNoW (TileNoW)
   ) u_prep (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cell_state_i     (cell_state_i),
-      .restart_i        (cell_reset_i),
-      .slot_take_valid_i(slot_take_valid_i),
-      .slot_take_cell_i (slot_take_cell_i),
-      .ctx_done_valid_i (ctx_done_valid_i),
-      .ctx_done_cell_i  (ctx_done_cell_i),
-      .take_o           (take),
-      .done_o           (done),
-      .keep_o           (keep),
-      .reserved_o       (reserved_q),
-      .fill_tile_o      (fill_tile_q)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cell_state_i      (cell_state_i),
+      .restart_i         (cell_reset_i),
+      .slot_take_valid_i (slot_take_valid_i),
+      .slot_take_cell_i  (slot_take_cell_i),
+      .slot_count_valid_i(slot_count_valid_i),
+      .slot_count_cell_i (slot_count_cell_i),
+      .ctx_done_valid_i  (ctx_done_valid_i),
+      .ctx_done_cell_i   (ctx_done_cell_i),
+      .take_o            (take),
+      .count_o           (count),
+      .done_o            (done),
+      .keep_o            (keep),
+      .reserved_o        (reserved_q),
+      .fill_tile_o       (fill_tile_q),
+      .owed_o            (owed),
+      .age_o             (),
+      .due_o             ()
   );
 
   always_comb begin
@@ -155,6 +173,54 @@ module sched_slots_formal
   end
 
   // ===========================================================================
+  // Header counts of the slots in prep
+  // ===========================================================================
+
+  // A slot is held from the take of a tile into it until that tile finishes in
+  // a cell that keeps it. Its count is known once prep has reported it.
+  logic [NumCells-1:0][ TileNoW-1:0]               take_tile_q;
+  logic [NumCells-1:0][CtxSlots-1:0]               held_q;
+  logic [NumCells-1:0][CtxSlots-1:0]               known_q;
+  logic [NumCells-1:0][CtxSlots-1:0][TileVecW-1:0] count_q;
+  logic [NumCells-1:0][CtxSlotW-1:0]               newest;
+
+  always_comb begin
+    for (int c = 0; c < NumCells; c++) begin
+      newest[c] = take_tile_q[c][1:0] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_tile_q <= '0;
+      held_q      <= '0;
+      known_q     <= '0;
+      count_q     <= '0;
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        if (cell_reset_i[c]) begin
+          take_tile_q[c] <= '0;
+          held_q[c]      <= '0;
+          known_q[c]     <= '0;
+        end else begin
+          if (done[c] && keep[c]) begin
+            held_q[c][fill_tile_q[c][1:0]] <= 1'b0;
+          end
+          if (count[c]) begin
+            count_q[c][newest[c]] <= slot_count_i;
+            known_q[c][newest[c]] <= 1'b1;
+          end
+          if (take[c]) begin
+            held_q[c][take_tile_q[c][1:0]]  <= 1'b1;
+            known_q[c][take_tile_q[c][1:0]] <= 1'b0;
+            take_tile_q[c]                  <= take_tile_q[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Input assumptions
   // ===========================================================================
 
@@ -168,6 +234,21 @@ module sched_slots_formal
       assume (ctx_done_cell_i < CellW'(NumCells));
       assume (reserved_q[ctx_done_cell_i[0]] != '0);
       assume (ctx_done_meta_i.hdr.tag == TagW'({ctx_done_cell_i, fill_tile_q[ctx_done_cell_i[0]]}));
+    end
+
+    // Prep reports the count of a tile it has taken when it reads the header,
+    // after the take and before it takes the next tile of the cell or
+    // finishes this one.
+    if (slot_count_valid_i) begin
+      assume (slot_count_cell_i < CellW'(NumCells));
+      assume (owed[slot_count_cell_i[0]]);
+      assume (slot_count_i != '0 && slot_count_i <= TileVecW'(TileVecMax));
+    end
+    for (int c = 0; c < NumCells; c++) begin
+      if (owed[c]) begin
+        assume (!take[c]);
+        assume (!(done[c] && reserved_q[c] == 3'd1));
+      end
     end
 
     // dispatch uses the current tile of an ACTIVE cell, and a stream ends only
@@ -197,6 +278,32 @@ module sched_slots_formal
   // Properties
   // ===========================================================================
 
+  localparam logic [1:0] StateFree = 2'd0;
+  localparam logic [1:0] StateReserved = 2'd1;
+  localparam logic [1:0] StateReady = 2'd2;
+
+  logic [NumCells-1:0][   CtxSlotW:0] expect_tiles;
+  logic [NumCells-1:0][ReadyVecW-1:0] expect_vectors;
+  logic [NumCells-1:0]                expect_pending;
+
+  always_comb begin
+    for (int c = 0; c < NumCells; c++) begin
+      expect_tiles[c]   = '0;
+      expect_vectors[c] = '0;
+      expect_pending[c] = 1'b0;
+      for (int s = 0; s < CtxSlots; s++) begin
+        if (held_q[c][s]) begin
+          expect_tiles[c] = expect_tiles[c] + 1'b1;
+          if (known_q[c][s]) begin
+            expect_vectors[c] = expect_vectors[c] + ReadyVecW'(count_q[c][s]);
+          end else begin
+            expect_pending[c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < NumCells; c++) begin : g_cell_check
     always_comb begin
       // prep fills slot n mod 4 with tile n, never one with a job in flight or
@@ -216,13 +323,22 @@ module sched_slots_formal
       end
 
       // the counts the turns read: finished tiles with jobs left, the current
-      // one first, and the tiles in prep
+      // one first, the tiles in prep and the vectors of those with a count
       if (live) begin
         a_ready_tiles : assert (4'(tiles_ready[c]) == 4'(fill_tile_q[c] - use_tile_q[c]));
         a_ready_first : assert (cur_ready[c] == (tiles_ready[c] != '0));
-        a_held_tiles :
-        assert (tiles_held[c] >= tiles_ready[c]
-            && 3'(tiles_held[c] - tiles_ready[c]) >= reserved_q[c]);
+        a_reserved_tiles :
+        assert (tiles_reserved[c] == expect_tiles[c] && 3'(tiles_reserved[c]) >= reserved_q[c]);
+        a_reserved_vectors : assert (vectors_reserved[c] == expect_vectors[c]);
+        a_count_pending : assert (count_pending[c] == expect_pending[c]);
+      end
+
+      // a count lands in the newest slot, which is still reserved and has
+      // no count yet
+      if (live && count[c] && cell_state_i[c] == CellActive) begin
+        a_count_for_reserved :
+        assert (u_dut.state_q[c][u_dut.newest_ptr[c]] == StateReserved
+            && !u_dut.known_q[c][u_dut.newest_ptr[c]] && u_dut.newest_ptr[c] == newest[c]);
       end
     end
   end
@@ -233,10 +349,8 @@ module sched_slots_formal
 
   // From the current slot on, the ring holds the finished tiles, then the
   // reserved slots, then slots that are free or wait for their last streams.
-  localparam logic [1:0] StateFree = 2'd0;
-  localparam logic [1:0] StateReserved = 2'd1;
-  localparam logic [1:0] StateReady = 2'd2;
-
+  // The count model holds exactly the reserved slots, and a cell owed a count
+  // has its newest slot reserved without one.
   for (genvar c = 0; c < NumCells; c++) begin : g_cell_invariant
     logic [CtxSlots-1:0][1:0] state;
     logic [         2:0]      reserved_slots;
@@ -269,6 +383,17 @@ module sched_slots_formal
           if (state[s] != StateReady) begin
             assert (u_dut.streams_q[c][s] == '0 && !u_dut.last_q[c][s]);
           end
+          assert ((state[s] == StateReserved) == held_q[c][s]);
+          if (held_q[c][s]) begin
+            assert (u_dut.known_q[c][s] == known_q[c][s]);
+            if (known_q[c][s]) begin
+              assert (u_dut.count_q[c][s] == count_q[c][s]);
+            end
+          end
+        end
+        i_take_tile : assert (u_dut.take_ptr_q[c] == take_tile_q[c][1:0]);
+        if (owed[c]) begin
+          i_owed : assert (reserved_q[c] != '0 && held_q[c][newest[c]] && !known_q[c][newest[c]]);
         end
         for (int k = 0; k < CtxSlots; k++) begin
           if (4'(k) < ready_tiles) begin
@@ -295,6 +420,7 @@ module sched_slots_formal
     if (live) begin
       c_slot_rewritten : cover (done[1] && keep[1] && fill_tile_q[1] == 4'd4 && streamed_q[1][0]);
       c_tile_in_reused_slot : cover (dispatch[0] && use_tile_q[0] == 4'd5);
+      c_count_behind_known : cover (count[1] && reserved_q[1] == 3'd2 && vectors_reserved[1] != '0);
     end
   end
 
