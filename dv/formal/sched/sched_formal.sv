@@ -20,6 +20,8 @@ module sched_formal
     input logic           [ NumEngines-1:0] rd_done_i,
     input logic                             slot_take_valid_i,
     input logic           [      CellW-1:0] slot_take_cell_i,
+    input logic                             slot_count_valid_i,
+    input logic           [      CellW-1:0] slot_count_cell_i,
     input logic                             ctx_wr_valid_i,
     input logic           [      CellW-1:0] ctx_wr_cell_i,
     input logic           [CtxWordIdxW-1:0] ctx_wr_word_i,
@@ -61,6 +63,7 @@ module sched_formal
   logic            [NumEngines-1:0]                rd_req_valid;
   mzd_rd_req_t     [NumEngines-1:0]                rd_req;
   logic            [  NumCells-1:0]                slot_free;
+  logic            [  TileVecW-1:0]                slot_count;
   logic                                            ctx_wr_ready;
   logic            [  NumCells-1:0]                prep_busy;
   logic            [NumEngines-1:0]                job_valid;
@@ -75,54 +78,57 @@ module sched_formal
   mzd_sched #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cell_cfg_i       (cell_cfg_i),
-      .ctl_enable_i     (ctl_enable_i),
-      .ctl_disable_i    (ctl_disable_i),
-      .ctl_flush_i      (ctl_flush_i),
-      .cell_state_o     (cell_state),
-      .cell_accept_o    (cell_accept),
-      .cell_enabled_o   (cell_enabled),
-      .cell_init_o      (cell_init),
-      .cell_clear_o     (cell_clear),
-      .ev_fault_i       (ev_fault_i),
-      .vec_count_i      (vec_count_q),
-      .in_stalled_i     (in_stalled_i),
-      .release_valid_o  (release_valid),
-      .release_cell_o   (release_cell),
-      .release_beats_o  (release_beats),
-      .rd_req_valid_o   (rd_req_valid),
-      .rd_req_o         (rd_req),
-      .rd_req_ready_i   (rd_req_ready_i),
-      .rd_done_i        (rd_done_i),
-      .slot_free_o      (slot_free),
-      .slot_take_valid_i(slot_take_valid_i),
-      .slot_take_cell_i (slot_take_cell_i),
-      .ctx_wr_valid_i   (ctx_wr_valid_i),
-      .ctx_wr_cell_i    (ctx_wr_cell_i),
-      .ctx_wr_word_i    (ctx_wr_word_i),
-      .ctx_wr_data_i    (ctx_wr_data_i),
-      .ctx_wr_ready_o   (ctx_wr_ready),
-      .ctx_done_valid_i (ctx_done_valid_i),
-      .ctx_done_cell_i  (ctx_done_cell_i),
-      .ctx_done_meta_i  (ctx_done_meta_i),
-      .prep_busy_i      (prep_busy),
-      .job_valid_o      (job_valid),
-      .job_o            (job),
-      .job_ready_i      (job_ready_i),
-      .ctx_valid_o      (ctx_valid),
-      .ctx_o            (ctx),
-      .ctx_ready_i      (ctx_ready_i),
-      .job_done_i       (job_done_i),
-      .commit_valid_o   (commit_valid),
-      .commit_cell_o    (commit_cell),
-      .commit_beats_o   (commit_beats),
-      .out_free_valid_i (out_free_valid_i),
-      .out_free_cell_i  (out_free_cell_i),
-      .out_free_beats_i (out_free_beats_i),
-      .drain_busy_i     ('0),
-      .out_flush_o      (out_flush)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cell_cfg_i        (cell_cfg_i),
+      .ctl_enable_i      (ctl_enable_i),
+      .ctl_disable_i     (ctl_disable_i),
+      .ctl_flush_i       (ctl_flush_i),
+      .cell_state_o      (cell_state),
+      .cell_accept_o     (cell_accept),
+      .cell_enabled_o    (cell_enabled),
+      .cell_init_o       (cell_init),
+      .cell_clear_o      (cell_clear),
+      .ev_fault_i        (ev_fault_i),
+      .vec_count_i       (vec_count_q),
+      .in_stalled_i      (in_stalled_i),
+      .release_valid_o   (release_valid),
+      .release_cell_o    (release_cell),
+      .release_beats_o   (release_beats),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_o          (rd_req),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_done_i         (rd_done_i),
+      .slot_free_o       (slot_free),
+      .slot_take_valid_i (slot_take_valid_i),
+      .slot_take_cell_i  (slot_take_cell_i),
+      .slot_count_valid_i(slot_count_valid_i),
+      .slot_count_cell_i (slot_count_cell_i),
+      .slot_count_i      (slot_count),
+      .ctx_wr_valid_i    (ctx_wr_valid_i),
+      .ctx_wr_cell_i     (ctx_wr_cell_i),
+      .ctx_wr_word_i     (ctx_wr_word_i),
+      .ctx_wr_data_i     (ctx_wr_data_i),
+      .ctx_wr_ready_o    (ctx_wr_ready),
+      .ctx_done_valid_i  (ctx_done_valid_i),
+      .ctx_done_cell_i   (ctx_done_cell_i),
+      .ctx_done_meta_i   (ctx_done_meta_i),
+      .prep_busy_i       (prep_busy),
+      .job_valid_o       (job_valid),
+      .job_o             (job),
+      .job_ready_i       (job_ready_i),
+      .ctx_valid_o       (ctx_valid),
+      .ctx_o             (ctx),
+      .ctx_ready_i       (ctx_ready_i),
+      .job_done_i        (job_done_i),
+      .commit_valid_o    (commit_valid),
+      .commit_cell_o     (commit_cell),
+      .commit_beats_o    (commit_beats),
+      .out_free_valid_i  (out_free_valid_i),
+      .out_free_cell_i   (out_free_cell_i),
+      .out_free_beats_i  (out_free_beats_i),
+      .drain_busy_i      ('0),
+      .out_flush_o       (out_flush)
   );
 
   // ===========================================================================
@@ -192,6 +198,8 @@ module sched_formal
   // ===========================================================================
 
   logic [NumCells-1:0]              epoch_q;
+  logic [NumCells-1:0]              take;
+  logic [NumCells-1:0]              owed;
   logic [NumCells-1:0][        2:0] reserved_q;
   logic [NumCells-1:0][TileNoW-1:0] fill_tile_q;
   logic [NumCells-1:0]              tracked_word_written_q;
@@ -205,20 +213,29 @@ module sched_formal
       .NumCells(NumCells),
       .TileNoW (TileNoW)
   ) u_prep (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cell_state_i     (cell_state),
-      .restart_i        (cell_restart),
-      .slot_take_valid_i(slot_take_valid_i),
-      .slot_take_cell_i (slot_take_cell_i),
-      .ctx_done_valid_i (ctx_done_valid_i),
-      .ctx_done_cell_i  (ctx_done_cell_i),
-      .take_o           (),
-      .done_o           (done),
-      .keep_o           (write_keep),
-      .reserved_o       (reserved_q),
-      .fill_tile_o      (fill_tile_q)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cell_state_i      (cell_state),
+      .restart_i         (cell_restart),
+      .slot_take_valid_i (slot_take_valid_i),
+      .slot_take_cell_i  (slot_take_cell_i),
+      .slot_count_valid_i(slot_count_valid_i),
+      .slot_count_cell_i (slot_count_cell_i),
+      .ctx_done_valid_i  (ctx_done_valid_i),
+      .ctx_done_cell_i   (ctx_done_cell_i),
+      .take_o            (take),
+      .count_o           (),
+      .done_o            (done),
+      .keep_o            (write_keep),
+      .reserved_o        (reserved_q),
+      .fill_tile_o       (fill_tile_q),
+      .owed_o            (owed),
+      .age_o             (),
+      .due_o             ()
   );
+
+  // every tile of a cell has the cell's count, which prep reads from the header
+  assign slot_count = tile_count_q[slot_count_cell_i[0]];
 
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
@@ -341,6 +358,18 @@ module sched_formal
       assume (ctx_wr_data_i[TagBits-1:0]
               == {ctx_wr_cell_i, epoch_q[ctx_wr_cell_i[0]], fill_tile_q[ctx_wr_cell_i[0]],
                   ctx_wr_word_i});
+    end
+    // prep reports a count after the take and before the cell's next take
+    // or the finish of that tile
+    if (slot_count_valid_i) begin
+      assume (slot_count_cell_i < CellW'(NumCells));
+      assume (owed[slot_count_cell_i[0]]);
+    end
+    for (int c = 0; c < NumCells; c++) begin
+      if (owed[c]) begin
+        assume (!take[c]);
+        assume (!(done[c] && reserved_q[c] == 3'd1));
+      end
     end
     if (ctx_done_valid_i) begin
       assume (ctx_done_cell_i < CellW'(NumCells));
