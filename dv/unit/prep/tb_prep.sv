@@ -46,6 +46,9 @@ module tb_prep;
   logic [NumCells-1:0][PrepWantW-1:0] want;
   logic slot_take_valid;
   logic [CellW-1:0] slot_take_cell;
+  logic slot_count_valid;
+  logic [CellW-1:0] slot_count_cell;
+  logic [TileVecW-1:0] slot_count;
   logic hdr_req_valid;
   logic [CellW-1:0] hdr_req_cell;
   logic hdr_req_ready;
@@ -67,30 +70,33 @@ module tb_prep;
   mzd_prep #(
       .Cfg(MzdCfgDefault)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .hdr_avail_i      (hdr_avail),
-      .slot_free_i      (slot_free),
-      .want_i           (want),
-      .slot_take_valid_o(slot_take_valid),
-      .slot_take_cell_o (slot_take_cell),
-      .hdr_req_valid_o  (hdr_req_valid),
-      .hdr_req_cell_o   (hdr_req_cell),
-      .hdr_req_ready_i  (hdr_req_ready),
-      .hdr_beat_valid_i (hdr_beat_valid),
-      .hdr_beat_data_i  (hdr_beat_data),
-      .hdr_beat_last_i  (hdr_beat_last),
-      .hdr_vec_offset_i (hdr_vec_offset),
-      .hdr_beat_ready_o (hdr_beat_ready),
-      .ctx_wr_valid_o   (ctx_wr_valid),
-      .ctx_wr_cell_o    (ctx_wr_cell),
-      .ctx_wr_word_o    (ctx_wr_word),
-      .ctx_wr_data_o    (ctx_wr_data),
-      .ctx_wr_ready_i   (ctx_wr_ready),
-      .ctx_done_valid_o (ctx_done_valid),
-      .ctx_done_cell_o  (ctx_done_cell),
-      .ctx_done_meta_o  (ctx_done_meta),
-      .busy_o           (busy)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .hdr_avail_i       (hdr_avail),
+      .slot_free_i       (slot_free),
+      .want_i            (want),
+      .slot_take_valid_o (slot_take_valid),
+      .slot_take_cell_o  (slot_take_cell),
+      .slot_count_valid_o(slot_count_valid),
+      .slot_count_cell_o (slot_count_cell),
+      .slot_count_o      (slot_count),
+      .hdr_req_valid_o   (hdr_req_valid),
+      .hdr_req_cell_o    (hdr_req_cell),
+      .hdr_req_ready_i   (hdr_req_ready),
+      .hdr_beat_valid_i  (hdr_beat_valid),
+      .hdr_beat_data_i   (hdr_beat_data),
+      .hdr_beat_last_i   (hdr_beat_last),
+      .hdr_vec_offset_i  (hdr_vec_offset),
+      .hdr_beat_ready_o  (hdr_beat_ready),
+      .ctx_wr_valid_o    (ctx_wr_valid),
+      .ctx_wr_cell_o     (ctx_wr_cell),
+      .ctx_wr_word_o     (ctx_wr_word),
+      .ctx_wr_data_o     (ctx_wr_data),
+      .ctx_wr_ready_i    (ctx_wr_ready),
+      .ctx_done_valid_o  (ctx_done_valid),
+      .ctx_done_cell_o   (ctx_done_cell),
+      .ctx_done_meta_o   (ctx_done_meta),
+      .busy_o            (busy)
   );
 
   initial clk = 1'b0;
@@ -159,6 +165,10 @@ module tb_prep;
   logic [NumCells-1:0][PrepWantW-1:0] want_prev;
   int choices;
   int repeats;
+  int count_owed;
+  int count_cell;
+  int counts_seen;
+  int visits_cut;
   int stream_tile;
   int stream_beat;
   int stream_gap;
@@ -195,12 +205,37 @@ module tb_prep;
     end
   end
 
+  // vector count in the header of a tile
+  function automatic int header_count(int t);
+    return int'(tile_data[t][0][31:16]);
+  endfunction
+
+  // Vectors wanted by a cell: none, one, exactly its next tile or its next
+  // two tiles, or counts that end inside a tile. A large want is followed by
+  // none, so that visits end on a want of zero.
+  function automatic int wanted(int c, int step);
+    int first;
+    int second;
+    first  = (pending[c].size() > 0) ? header_count(pending[c][0]) : 1;
+    second = (pending[c].size() > 1) ? header_count(pending[c][1]) : 1;
+    unique case (step)
+      1: return (1 << PrepWantW) - 1;
+      3: return first + second;
+      4: return 257;
+      6: return first;
+      7: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
   // The choice is registered, so a take follows the headers, slots and wanted
-  // tiles of the cycle before. A taken cell is held until two cycles after its
-  // last header beat. The visited cell is taken again while its visit has
-  // tiles left, otherwise the next eligible cell in cell order that wants
-  // tiles starts a visit of that many tiles. A visit ends when its cell is not
-  // eligible while prep is free. Each cell's wanted count steps through 0 to 4.
+  // vectors of the cycle before. A taken cell is held until two cycles after
+  // its last header beat. The visited cell is taken again while its visit has
+  // vectors left and it still wants vectors, otherwise the next eligible cell
+  // in cell order that wants vectors starts a visit of that many vectors. The
+  // header count of each tile of the visited cell is taken off the visit as
+  // its first header beat is read. A visit ends when its cell is not eligible
+  // while prep is free.
   always @(posedge clk) begin
     logic [NumCells-1:0] eligible_now;
     if (!rst_n) begin
@@ -215,7 +250,7 @@ module tb_prep;
       for (int c = 0; c < int'(NumCells); c++) begin
         eligible_now[c] = hdr_avail[c] && slot_free[c] && cycle > held_until[c]
             && !(slot_take_valid && int'(slot_take_cell) == c);
-        want[c] <= PrepWantW'((c + cycle / 37) % 5);
+        want[c] <= PrepWantW'(wanted(c, (c + cycle / 73) % 8));
       end
       if (slot_take_valid) begin
         int c;
@@ -223,7 +258,7 @@ module tb_prep;
         bit continued;
         c = int'(slot_take_cell);
         want_cell = -1;
-        continued = eligible_prev[visit_cell] && visit_left > 0;
+        continued = eligible_prev[visit_cell] && visit_left > 0 && want_prev[visit_cell] != '0;
         if (continued) begin
           want_cell = visit_cell;
         end else begin
@@ -234,18 +269,24 @@ module tb_prep;
           end
         end
         if (c != want_cell) begin
-          $display("ERROR take of cell %0d, want cell %0d (visit of cell %0d, %0d tiles left)", c,
-                   want_cell, visit_cell, visit_left);
+          $display("ERROR take of cell %0d, want cell %0d (visit of cell %0d, %0d vectors left)",
+                   c, want_cell, visit_cell, visit_left);
           errors[phase]++;
         end
         if ($countones(eligible_prev) > 1) choices++;
         if (continued) repeats++;
-        visit_left <= continued ? visit_left - 1 : int'(want_prev[c]) - 1;
+        if (!continued && visit_left > 0 && eligible_prev[visit_cell] && want_prev[visit_cell] == '0)
+          visits_cut++;
+        visit_left <= continued ? visit_left : int'(want_prev[c]);
         visit_cell <= c;
         held_until[c] <= 1 << 30;
         held_cell <= c;
       end else if (u_dut.front_q == 0 && !eligible_now[visit_cell]) begin
         visit_left <= 0;
+      end else if (hdr_beat_valid && hdr_beat_ready && stream_beat == 0 && held_cell == visit_cell)
+      begin
+        visit_left <= (visit_left > header_count(stream_tile)) ?
+            visit_left - header_count(stream_tile) : 0;
       end
       if (hdr_beat_valid && hdr_beat_ready && hdr_beat_last) begin
         held_until[held_cell] <= cycle + 2;
@@ -288,6 +329,42 @@ module tb_prep;
       end else if (stream_tile >= 0 && !hdr_beat_valid && $urandom_range(99) >= gap_pct) begin
         hdr_beat_valid <= 1'b1;
       end
+    end
+  end
+
+  // One count per take, in the cycle of the tile's first header beat, for
+  // the taken cell and with the header's vector count.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_owed <= 0;
+      count_cell <= 0;
+    end else begin
+      logic first_beat;
+      first_beat = hdr_beat_valid && hdr_beat_ready && stream_beat == 0;
+      if (slot_count_valid != first_beat) begin
+        $display("ERROR count report %0d in a cycle with first header beat %0d", slot_count_valid,
+                 first_beat);
+        errors[phase]++;
+      end
+      if (slot_count_valid) begin
+        if (count_owed != 1 || int'(slot_count_cell) != count_cell
+            || int'(slot_count) != header_count(
+                stream_tile
+            )) begin
+          $display("ERROR count %0d of cell %0d, want %0d of cell %0d (%0d counts owed)",
+                   slot_count, slot_count_cell, header_count(stream_tile), count_cell, count_owed);
+          errors[phase]++;
+        end
+        counts_seen <= counts_seen + 1;
+      end
+      if (slot_take_valid) begin
+        if (count_owed - int'(slot_count_valid) != 0) begin
+          $display("ERROR take of cell %0d before the count of the take before", slot_take_cell);
+          errors[phase]++;
+        end
+        count_cell <= int'(slot_take_cell);
+      end
+      count_owed <= count_owed + int'(slot_take_valid) - int'(slot_count_valid);
     end
   end
 
@@ -541,6 +618,8 @@ module tb_prep;
 
     choices = 0;
     repeats = 0;
+    visits_cut = 0;
+    counts_seen = 0;
     run_phase(0, 1, 60, 40);
     if (errors[0] == 0) $display("PASS prep_order");
     else $display("FAIL prep_order: %0d errors", errors[0]);
@@ -578,7 +657,13 @@ module tb_prep;
     // every take of the three phases is checked against the cell order
     $display("prep_visits: %0d takes with a choice of cells, %0d more tiles of the visited cell",
              choices, repeats);
-    if (choices < 20 || repeats < 20) begin
+    $display("prep_visits: %0d visits ended by a want of zero, %0d counts for %0d takes",
+             visits_cut, counts_seen, take_tile.size());
+    if (counts_seen != take_tile.size()) begin
+      $display("FAIL prep_visits: %0d counts reported for %0d takes", counts_seen,
+               take_tile.size());
+      errors[0]++;
+    end else if (choices < 20 || repeats < 20 || visits_cut < 20) begin
       $display("FAIL prep_visits: too few takes with a choice to check the cell order");
       errors[0]++;
     end else begin
