@@ -47,6 +47,9 @@ module mzd_progress_sva
 
   // encodings of turn_state_e in mzd_sched_dwrr
   localparam logic [2:0] TurnIdle = 3'd0;
+  localparam logic [2:0] TurnStart = 3'd1;
+  localparam logic [2:0] JobLoad = 3'd2;
+  localparam logic [2:0] JobSize = 3'd3;
   localparam logic [2:0] JobCheck = 3'd4;
   localparam logic [2:0] JobSelect = 3'd5;
 
@@ -87,6 +90,7 @@ module mzd_progress_sva
   logic                           turn_active;
   logic [DeficitW-1:0]            turn_deficit;
   logic                           held;
+  logic                           reload_q;
   logic [NumCells-1:0]            waiting;
   logic [NumCells-1:0]            served;
   logic [NumCells-1:0][WaitW-1:0] bound;
@@ -96,10 +100,15 @@ module mzd_progress_sva
     turn_active = cell_state_i[turn_cell_i] == CellActive;
     turn_deficit = deficit_i[turn_cell_i];
 
-    // the selected job finds no engine with a free job slot, or a job or read
-    // handshake is pending
-    held = (turn_state_i == JobSelect && turn_active && (job_ready_i & engine_space_i) == '0)
-        || (job_valid_i & ~job_ready_i) != '0 || (rd_req_valid_i & ~rd_req_ready_i) != '0;
+    // No engine can take a job, in the idle state or for the selected job, a
+    // job or read handshake is pending, or the turn loads its job again while
+    // it waits for a tile in prep. The formal harness bounds those waits by
+    // the latency of its prep model, and the unit test's prep has none.
+    held = ((turn_state_i == TurnIdle || (turn_state_i == JobSelect && turn_active))
+            && (job_ready_i & engine_space_i) == '0)
+        || (job_valid_i & ~job_ready_i) != '0 || (rd_req_valid_i & ~rd_req_ready_i) != '0
+        || (reload_q && (turn_state_i == JobLoad || turn_state_i == JobSize
+                         || turn_state_i == JobCheck));
 
     for (int c = 0; c < NumCells; c++) begin
       logic [RingSizeW-1:0] out_size;
@@ -122,14 +131,26 @@ module mzd_progress_sva
         end
       end
 
-      // one turn of 32 x weight + 31 one-vector jobs of every other cell, plus
-      // a wasted turn and the issue of the cell itself
-      bound[c] = WaitW'(10);
+      // the bound of progress_formal.sv with waits for prep held: per other
+      // cell, a kept deficit and a grant of one-vector jobs, each job with the
+      // start and end of a turn cut by prep
+      bound[c] = WaitW'(11);
       for (int other = 0; other < NumCells; other++) begin
         if (other != c) begin
-          bound[c] = bound[c] + WaitW'(160 * int'(cell_cfg_i[other].weight) + 160);
+          bound[c] = bound[c] + WaitW'(640 * int'(cell_cfg_i[other].weight) + 640);
         end
       end
+    end
+  end
+
+  // a check that waits for prep sends the turn back to its load
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reload_q <= 1'b0;
+    end else if (turn_state_i == JobCheck) begin
+      reload_q <= prep_wait_i && turn_active;
+    end else if (turn_state_i == TurnIdle || turn_state_i == TurnStart) begin
+      reload_q <= 1'b0;
     end
   end
 
