@@ -116,7 +116,8 @@ all      reset is asserted in the first cycle only
 fifo     none
 sched    ``ctl_enable_i`` only for a DISABLED cell
 sched    prep takes only a free slot, writes and finishes only a reserved one,
-         and writes the tracked word before it finishes the tile
+         reports a tile's count after its take and before the next take of
+         the cell, and writes the tracked word before it finishes the tile
 sched    an engine ends reads in request order, and ends a job only after its
          read, its job handshake and its context stream
 sched    the drain frees only committed output beats, ring sizes and weights
@@ -294,7 +295,10 @@ induction step of the retire harness had not finished after two minutes.
        dispatch sees the oldest finished tile, with its own tag, in slot
        n mod 4, and the ready count is the number of finished tiles with jobs
        left, the current tile is ready exactly when that count is not zero,
-       and the ready vectors cover the current tile
+       and the ready vectors cover the current tile. The reserved count is the
+       number of tiles in prep, the reserved vectors are the sum of the counts
+       prep reported for them, and a count is pending exactly when one of them
+       has none yet (``a_reserved_count``)
      - mzd_sched_slots
      - 2 cells
      - k-induction (smtbmc)
@@ -508,8 +512,8 @@ each unit are listed below.
      - Scenario
      - Depth (cycles)
    * - sched
-     - the tracked job released (step 14), a second job of one tile (step 16),
-       four context words streamed (step 18)
+     - the tracked job released (step 15), a second job of one tile (step 17),
+       four context words streamed (step 19)
      - 20
    * - sched_retire
      - the tracked job committed (step 5), the tracked job committed after a
@@ -532,12 +536,14 @@ each unit are listed below.
        with other data (step 44), under a schedule fixed in the same way
      - 46
    * - sched_slots
-     - tile 4 of a cell finished into slot 0 after a stream of that slot ended
-       (step 7), a job of tile 5 dispatched from a slot used before (step 9)
+     - a count reported for a newer tile while an older one in prep has its
+       count (step 4), tile 4 of a cell finished into slot 0 after a stream
+       of that slot ended (step 11), a job of tile 5 dispatched from a slot
+       used before (step 14)
      - 24
    * - sched_links
      - a stream queued on engine 1 for a slot other than slot 0, and a
-       second job of one tile accepted (both at step 13)
+       second job of one tile accepted (both at step 15)
      - 16
    * - ingress
      - for each cell: the ring full (step 11), the ring wrapped once and a
@@ -567,11 +573,13 @@ each unit are listed below.
      - 24
    * - progress
      - cell 0 of three waits 40 counted cycles while both other cells receive
-       jobs, then its job is accepted (step 43, one engine). Cell 0 waits 20
+       jobs, then its job is accepted (step 44, one engine). Cell 0 waits 20
        counted cycles while the turn of another cell ends on a context in
-       prep, and both other cells receive jobs before cell 0 (step 26). A
+       prep, and both other cells receive jobs before cell 0 (step 27). A
        cell whose turn ended on a context in prep with a deficit kept
-       dispatches a job in a later turn (step 12).
+       dispatches a job in a later turn (step 12). A cut turn resumes ahead
+       of the round (step 7), and a job is issued after its turn waited for a
+       tile in prep (step 10).
      - 50
 
 3.3 Progress
@@ -592,96 +600,81 @@ room and every engine handshake are free within the assumptions of section
   is its contexts hold its turn or prep can add nothing to it (scheduling
   document, section 2.4).
 
+The slot counts follow a prep model. Tiles in prep and the count still owed
+come from its takes, counts and finishes, and the current tile is ready while
+finished tiles are left. The model finishes a tile of a cell at least every
+6 cycles (PrepLatency) while the cell has tiles in prep, so a turn that
+waits for a tile prep has taken sees it within that time. The vectors of the
+ready and reserved tiles and the engine input ``engine_dry_i`` stay free.
+
 A cycle is held when an engine holds the issue, that is when the turn's
-selected job finds no engine with ``job_ready_i`` and a free job slot, or
-when a job or read handshake is pending. Every other cycle is counted,
-including the cycles of a turn whose cell's context is still in prep. Each
-cell has a wait counter that counts the cycles not held while the cell stays
-eligible, and that clears when a job of the cell is accepted or the cell is
-no longer eligible. The property is that the counter of cell c never exceeds
+selected job finds no engine with ``job_ready_i`` and a free job slot, when
+the idle state finds no such engine, or when a job or read handshake is
+pending. Every other cycle is counted, including the cycles of a turn that
+waits for a tile in prep. Each cell has a wait counter that counts the cycles
+not held while the cell stays eligible, and that clears when a job of the
+cell is accepted or the cell is no longer eligible. The property is that the
+counter of cell c never exceeds
 
-  B = 160 x (sum over the other cells j of (w_j + 1)) + 10
+  B = 128 x (5 + PrepWait) x (sum over the other cells j of (w_j + 1)) + 11
 
-While a cell waits, the round robin gives every other cell at most one turn.
-A turn starts with a deficit of at most 32 w + 31 and issues at most that
-many vectors. Every job takes at least one vector and five counted cycles
-(load, size, check, engine choice and handshake), and the turn start, the
-closing load, size and check, and the idle cycle add five, so a turn lasts
-at most 160 w + 160 counted cycles. A turn whose check finds the context of
-its job still in prep ends there (scheduling document, section 2.4), as does
-a turn whose cell is short only of input, so such a turn is only shorter.
-The waiting cell can also lose the turn it is in, which costs up to four
-cycles, and then needs six cycles from the idle state to its own handshake.
-The harness also proves the rule itself (``a_prep_ends_turn`` and
-``a_prep_keeps_deficit``): a check that finds the context not ready is
-followed by the idle state, and when the cell is ACTIVE with vectors present
-its deficit is unchanged in the next cycle.
+with PrepWait = 6, the three-cycle loops of load, size and check that a wait
+of 6 cycles can take. A job takes five counted cycles and at most one wait.
+A turn cut short by a context in prep keeps its deficit and resumes ahead of
+the round, so while c waits a cell j can issue the deficit it kept from an
+earlier turn and then the grant of its own turn, up to 2 x (32 w_j + 31)
+vectors. Each of those can bring the start and end of another cut turn, and
+at most three turns of j end without a job, so j costs at most
+4 x (5 + PrepWait) x (32 w_j + 32) counted cycles. The eleven cycles are
+those of c itself: a turn of its own that does not issue, or that loads its
+job once more after a wait, and its own issue. The harness also proves the
+rule itself (``a_prep_ends_turn`` and ``a_prep_keeps_deficit``): a check that
+finds the context not ready is followed by the idle state unless the turn
+waits for a tile that prep has taken, and when the cell is ACTIVE with
+vectors present its deficit is unchanged in the next cycle.
 
 If the engines never hold the issue for more than N - 1 cycles in a row, a
 cell waits at most N x (B + 1) cycles. A cell whose own context is in prep,
 or whose turn its contexts do not yet hold while prep can still add to it, is
-not eligible, so the time that prep takes is outside the property. The
-table lists B for equal weights.
+not eligible, so the time that prep takes to reach a tile it has not taken is
+outside the property. The table lists B for equal weights.
 
 =========  ================  ================
 Cells      All weights 1     All weights 4
 =========  ================  ================
-2          330 cycles        810 cycles
-3          650 cycles        1,610 cycles
-8          2,250 cycles      5,610 cycles
+2          2,827 cycles      7,051 cycles
+3          5,643 cycles      14,091 cycles
+8          8,971 cycles      22,411 cycles
 =========  ================  ================
 
-The figures for two and three cells are proved. The row for eight cells is
-the bound that the checker applies in ``unit:sched``, where the property is
-checked in simulation only. ``make test-unit-sched`` and
-``make -f dv/unit/sched/unit.mk run-fairness`` pass with every property of
-the checker. The bound is for one-vector jobs, which tiles of one vector or
-output rings of three beats produce. It has not been shown to be reached,
-because the covers stop at 40 counted cycles.
+The figures for two cells are proved, and those for three cells are the
+bound of proofs that do not finish within the time limit (section 4). The
+row for eight cells is the bound that the checker applies in ``unit:sched``, where
+the property is checked in simulation only. The unit's prep model has no
+latency bound, so the checker counts the loads of a turn after a wait for
+prep as held, with the bound 640 x (sum of w_j + 1) + 11. The bound is for
+one-vector jobs, which tiles of one vector or output rings of three beats
+produce. It has not been shown to be reached.
 
 The proof is a k-induction of length 2. It proves, along with the
-properties, the invariants listed below, which the harness asserts.
-
-* For each eligible cell, the wait counter plus a remaining count is at most
-  B. The remaining count bounds the counted cycles left before the cell's
-  handshake and is computed from the turn state, the turn cell, the deficits,
-  the arbiter's next pick and whether the loaded job can be issued.
-* The harness's counts of dispatched vectors and reserved output beats equal
-  those of ``mzd_sched_dwrr``.
-* Every deficit is at most 32 w + 31. During a job the loaded deficit equals
-  the deficit of the turn cell, and the job size is not above it.
-* The arbiter mask follows the turn cell, and the issue registers are busy
-  only in the issue state.
-
-The proof was run against a copy of ``mzd_sched_dwrr.sv`` from before the
-rule change, in which a check that finds the context in prep sends the turn
-back to its load. The results are listed below.
-
-* Each of the four prove tasks failed its induction step at
-  ``a_prep_ends_turn``, and ``progress/prove_c2`` also at ``a_remain`` of
-  cell 0. ``progress/prove_c2`` with a base case of 10 cycles failed
-  ``a_prep_ends_turn`` at step 7 of the base case, on a check that found the
-  context not ready and returned to the load.
-* With ``a_prep_ends_turn`` left out of the copy, ``progress/prove_c2``
-  failed its induction step at ``a_remain`` of cell 0, in a trace in which
-  the turn of cell 1 passes from its check back to its load while its
-  context stays not ready and the count of cell 0 grows.
-* A bounded check of 345 cycles (smtbmc, yices) with only ``a_progress``
-  asserted, under a fixed schedule (both cells backlogged at weight 1, the
-  context of cell 1 never ready, engines always ready), failed
-  ``a_progress`` of cell 0 at step 340. The turn of cell 1 started at step
-  13 and passed between its load and its check from step 15 on, while the
-  count of cell 0 rose to 331, above its bound of 330.
+properties, invariants that the harness asserts: for each eligible cell the
+wait counter plus a remaining count stays within B, where the remaining count
+gives each other cell a budget for the deficit it kept from a cut turn and
+for the grant of its turn if the round reaches it first; the harness's counts
+of dispatched vectors and reserved output beats equal those of
+``mzd_sched_dwrr``; every deficit is at most 32 w + 31; the round arbiter's
+mask follows the round pointer, which resumed turns do not move; and the
+prep model, the loaded state and the age of a wait agree with the DUT.
+Without the latency assumption, or with a prep wait that ignores the tiles in
+prep, ``progress/prove_c2`` fails.
 
 Weights are fixed for a run, so a weight change during a wait is not covered.
 More than two engines, cells with fewer than 32 vectors present (short jobs
 of a stalled cell) and the rest of ``mzd_sched`` (prep, slots, retirement,
-context streams) are outside the proof. The slot counts (``slot_free_i``,
-``tiles_held_i``, ``tiles_ready_i`` and ``vectors_ready_i``) are free inputs
-with no assumption, and the properties of ``sched_slots/prove`` state what
-the slots part guarantees about them. The count of tiles that
+context streams) are outside the proof, and ``sched_slots/prove`` states what
+the slots part guarantees about the counts. The vectors that
 ``mzd_sched_dwrr`` asks of prep (``prep_want_o``), which the turns do not
-read, is outside the proof, and the harness leaves it unconnected.
+read, are outside the proof, and the harness leaves them unconnected.
 
 3.4 Ingress Lemmas
 ------------------
@@ -750,40 +743,48 @@ is reached. Each result is printed with the task's mode and, for a bounded
 check, its depth.
 
 The table gives the last ``make formal`` on the RTL of this release, run on
-its own with ``MZD_JOBS`` of 2 while a continuous integration run and a
-layout run shared the machine. It passed all 25 tasks in 547 s. Times are in
-wall-clock seconds.
+its own with ``MZD_JOBS`` of 6. Of the 25 tasks of the detector, 23 passed and
+the two three-cell progress proofs reached the limit of 900 s of
+``run_formal.sh`` undecided, so they fail. They are listed in
+``dv/known_failures.txt``. Times are in wall-clock seconds.
 
 ============================  ==========  ========
 Task                          Result      Time (s)
 ============================  ==========  ========
-``fifo/prove_d3``             PASS        2
+``fifo/prove_d3``             PASS        1
 ``fifo/prove_d4``             PASS        3
-``ingress/prove``             PASS        12
-``ingress/cover``             PASS        7
-``ingress/sender``            PASS        12
-``llr/prove``                 PASS        39
-``llr/cover``                 PASS        40
-``llr/cover_wrap``            PASS        120
-``sched/bmc_e1``              PASS        13
-``sched/bmc_reenable``        PASS        120
-``sched/cover_e1``            PASS        61
-``sched_retire/prove``        PASS        82
-``sched_retire/cover``        PASS        29
-``sched_stream/prove``        PASS        46
-``sched_stream/cover``        PASS        28
-``sched_stream/cover_ended``  PASS        22
-``sched_slots/prove``         PASS        4
-``sched_slots/cover``         PASS        4
-``sched_links/prove``         PASS        61
-``sched_links/cover``         PASS        21
-``progress/prove_c2``         PASS        9
-``progress/prove_c3``         PASS        38
-``progress/prove_c2_e2``      PASS        6
-``progress/prove_c3_e2``      PASS        54
-``progress/cover_c3``         PASS        151
+``ingress/prove``             PASS        20
+``ingress/cover``             PASS        9
+``ingress/sender``            PASS        20
+``llr/prove``                 PASS        48
+``llr/cover``                 PASS        56
+``llr/cover_wrap``            PASS        58
+``sched/bmc_e1``              PASS        21
+``sched/bmc_reenable``        PASS        50
+``sched/cover_e1``            PASS        28
+``sched_retire/prove``        PASS        44
+``sched_retire/cover``        PASS        9
+``sched_stream/prove``        PASS        11
+``sched_stream/cover``        PASS        9
+``sched_stream/cover_ended``  PASS        7
+``sched_slots/prove``         PASS        2
+``sched_slots/cover``         PASS        2
+``sched_links/prove``         PASS        23
+``sched_links/cover``         PASS        10
+``progress/prove_c2``         PASS        13
+``progress/prove_c3``         time-out    900
+``progress/prove_c2_e2``      PASS        15
+``progress/prove_c3_e2``      time-out    900
+``progress/cover_c3``         PASS        59
 ============================  ==========  ========
 
+The three-cell proofs hold the same properties as the two-cell ones, and
+``progress/cover_c3`` reaches every cover at three cells. On the RTL before
+a waiting turn ended at a zero deficit and before the engine input of the
+waits, ``progress/prove_c3`` was proved by k-induction of length 1 in
+6,131 s without the time limit, and in 884 s with every weight fixed at 1.
+``progress/prove_c3_e2`` did not finish there either. Neither was run without
+the limit on the RTL of this release.
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
 scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The
