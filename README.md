@@ -811,6 +811,7 @@ by the command in its last column, on the RTL of the commit given.
 | Decoder, ZMAX 384, sum of the parts | 1,105,409 | 284,401.7 | 169.5 | | 362 | | | | `make synth SYNTH_TOP=mzd_ldpc_top` |
 | `mzd_ldpc_build`, ZMAX 32, whole | 135,151 | 30,175.8 | 747.4 | register `pos_q` of the rate recovery walk to output `axis_in_rsp_o` | 31 | 0.6 (Yosys log) | 4 min 25 s | 542262e | `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` |
 | `mzd_ldpc_build`, ZMAX 32, whole | 132,318 | 29,837.1 | 764.9 | register `pos_q` of the rate recovery walk to output `axis_in_rsp_o` | 31 | 0.6 (Yosys log) | 3 min 54 s | 68a476f | `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` |
+| `mzd_ldpc_build`, ZMAX 32, whole | 132,886 | 29,901.6 | 675.6 | register `gap_start_o` of the k0 unit of rate recovery to output `axis_in_rsp_o` | 0.6 (Yosys log) | 7 min 3 s | bedc3cc | `make synth SYNTH_TOP=mzd_ldpc_build SYNTH_PARAMS="ZMax 32"` |
 
 All parts and the ZMAX 32 build meet timing. The worst path of the lane part
 runs from its `wr_slot_i` input to its `app_o` output, so it carries both port
@@ -902,7 +903,7 @@ yet built or a weakness that a test or a reading found.
 - The formal proofs of the LDPC decoder (`doc/verification.rst` section 6) run at ZMAX 4. The banks and the output stream are proved without a bound, but the core is proved only to a depth of 23 cycles (27 on graphs of 3-edge layers, which reaches the second iteration), with its sequencer, lanes and RAMs replaced by models with free data, and its progress only for base graph 2 with 4 layers and 1 iteration. The edge table, the lane arithmetic, rate recovery, the CRC and the input stream are not proved.
 - Mutant m57 of `mzd_ldpc_core` survives and is waived (`dv/mutants/waivers.tsv`). It leaves `continue_q` set after the first write of an iteration, so a write of iteration i + 2 could leave before the decision on i + 1. That needs the first edge of layer 0 finalized within a cycle of the last write of the stopping iteration. No block of `unit:ldpc_core` reaches that timing, including eight blocks of four layers that stop in iterations 3 to 7, and the core proofs end before a third iteration, so neither a test nor a proof shows whether the standard's tables can reach it.
 - `unit:ldpc_random` does not instantiate the cover module `tb_ldpc_cover.sv`, so its packets add nothing to the decoder's cover points, which `unit:ldpc_top` and `unit:ldpc_accuracy` hit.
-- The synthesis rows of the decoder at ZMAX 384 were run before the record slot check of `mzd_ldpc_core`, the k0 start condition and the lane register width of `mzd_ldpc_egress`, and were not run again.
+- The synthesis rows of the decoder at ZMAX 384 were run before the record slot check of `mzd_ldpc_core`, the k0 start condition, the lane register width of `mzd_ldpc_egress` and the register readies of `mzd_ldpc_csr`, and were not run again.
 - The mid-block resets, the long output stall, the disable under traffic and the list of every lifting size up to 32 run in the ZMAX 32 build of `unit:ldpc_top` only. The ZMAX 384 build runs the 24 packets of errors and register changes.
 - The LDPC decoder takes a stored HARQ value of -128 as -127, and its CRC_OK is 0 for a block without a CRC type.
 - The LDPC accuracy target is met only with channel LLRs scaled by 2 before the 8-bit input format (OFFSET 4). At their natural scale (`make ldpc-accuracy-gain1`, OFFSET 2) the bit-true model has 1.166, 1.121, 1.129 and 1.170 times the floating-point block errors at four of the six low-rate points. A floating-point decoder fed with the same quantized LLRs makes as many errors as the bit-true model, so the loss comes from the input step of 1/4 LLR and not from the widths inside the decoder. The gain that a source of LLRs, such as the detector, must apply is not specified in `doc/ldpc_interface.rst`.
