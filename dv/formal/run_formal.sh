@@ -5,7 +5,8 @@
 # Each argument is <unit>/<task>, run from dv/formal/<unit>/<unit>.sby. A task
 # passes only on PASS, or on FAIL for a task whose options say "expect fail".
 # Any other result, a time-out or a missing status fails it, unless the task
-# is listed in dv/known_failures.txt as formal:<unit>/<task>.
+# is listed in dv/known_failures.txt as formal:<unit>/<task>, where it counts
+# as a known failure.
 set -uo pipefail
 build="$1"
 shift
@@ -53,6 +54,10 @@ for id in "$@"; do
     passed=$((passed + 1))
   elif [ "$expected" = PASS ] && [ "$status" = FAIL ] && echo "$known" | grep -qx "formal:$id"; then
     echo "KNOWN-FAIL formal:$id (${kind:-unknown}, ${seconds} s, listed in dv/known_failures.txt, see $dir.log)"
+    known_failed=$((known_failed + 1))
+  elif [ "$expected" = PASS ] && [ "$status" = MISSING ] && echo "$known" | grep -qx "formal:$id"; then
+    # a listed proof that the time limit leaves undecided fails, and is counted apart
+    echo "KNOWN-FAIL formal:$id (${kind:-unknown}, undecided at ${seconds} s, listed in dv/known_failures.txt, see $dir.log)"
     known_failed=$((known_failed + 1))
   else
     echo "FAIL formal:$id ($status, see $dir.log)"
