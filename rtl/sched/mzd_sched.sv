@@ -169,7 +169,6 @@ module mzd_sched
   logic           [  NumCells-1:0][ReadyVecW-1:0] vectors_ready;
   logic           [  NumCells-1:0][   CtxSlotW:0] tiles_reserved;
   logic           [  NumCells-1:0][ReadyVecW-1:0] vectors_reserved;
-  logic           [  NumCells-1:0]                count_pending;
   logic           [  NumCells-1:0][ CtxSlots-1:0] slot_live;
 
   logic                                           dispatch_valid;
@@ -219,8 +218,7 @@ module mzd_sched
       .tiles_ready_o     (tiles_ready),
       .vectors_ready_o   (vectors_ready),
       .tiles_reserved_o  (tiles_reserved),
-      .vectors_reserved_o(vectors_reserved),
-      .count_pending_o   (count_pending)
+      .vectors_reserved_o(vectors_reserved)
   );
 
   // ===========================================================================
@@ -230,7 +228,6 @@ module mzd_sched
   logic [  NumCells-1:0] jobs_full;
   logic [  NumCells-1:0] unreleased;
   logic [NumEngines-1:0] ref_space;
-  logic [NumEngines-1:0] engine_dry;
   logic [NumEngines-1:0] queue_space;
 
   mzd_sched_dwrr #(
@@ -248,8 +245,8 @@ module mzd_sched
       .cur_slot_i        (cur_slot),
       .cur_meta_i        (cur_meta),
       .jobs_full_i       (jobs_full),
+      .jobs_empty_i      (jobs_empty),
       .engine_space_i    (ref_space & queue_space),
-      .engine_dry_i      (engine_dry),
       .job_valid_o       (job_valid_o),
       .job_o             (job_o),
       .job_ready_i       (job_ready_i),
@@ -274,7 +271,6 @@ module mzd_sched
       .vectors_ready_i   (vectors_ready),
       .tiles_reserved_i  (tiles_reserved),
       .vectors_reserved_i(vectors_reserved),
-      .count_pending_i   (count_pending),
       .prep_want_o       (prep_want_o)
   );
 
@@ -329,7 +325,6 @@ module mzd_sched
       .jobs_empty_o      (jobs_empty),
       .unreleased_o      (unreleased),
       .engine_space_o    (ref_space),
-      .engine_dry_o      (engine_dry),
       .release_valid_o   (release_valid_o),
       .release_cell_o    (release_cell_o),
       .release_beats_o   (release_beats_o),

@@ -6,6 +6,9 @@ module mzd_sched_dwrr
   import mzd_pkg::*;
 #(
     parameter  mzd_pkg::mzd_cfg_t Cfg        = mzd_pkg::MzdCfgDefault,
+    // cycles a cell waits for its first turn before it starts ahead of the
+    // round, so the bound of "Input and Scheduling" 2.9 meets the target
+    parameter  int unsigned       StartWait  = 2560,
     localparam int unsigned       NumCells   = Cfg.num_cells,
     localparam int unsigned       NumEngines = Cfg.num_engines,
     localparam int unsigned       EngineIdxW = (NumEngines > 1) ? $clog2(NumEngines) : 1,
@@ -30,8 +33,8 @@ module mzd_sched_dwrr
     input  mzd_tile_meta_t  [  NumCells-1:0]                cur_meta_i,
     // room for another job
     input  logic            [  NumCells-1:0]                jobs_full_i,
+    input  logic            [  NumCells-1:0]                jobs_empty_i,
     input  logic            [NumEngines-1:0]                engine_space_i,
-    input  logic            [NumEngines-1:0]                engine_dry_i,
     // engines
     output logic            [NumEngines-1:0]                job_valid_o,
     output mzd_job_t        [NumEngines-1:0]                job_o,
@@ -61,7 +64,6 @@ module mzd_sched_dwrr
     input  logic            [  NumCells-1:0][ReadyVecW-1:0] vectors_ready_i,
     input  logic            [  NumCells-1:0][   CtxSlotW:0] tiles_reserved_i,
     input  logic            [  NumCells-1:0][ReadyVecW-1:0] vectors_reserved_i,
-    input  logic            [  NumCells-1:0]                count_pending_i,
     output logic            [  NumCells-1:0][PrepWantW-1:0] prep_want_o
 );
 
@@ -78,6 +80,7 @@ module mzd_sched_dwrr
   localparam int unsigned DeficitMax = 4 * QuantumVectors + QuantumVectors - 1;
   localparam int unsigned QuantumW = $clog2(QuantumVectors);
   localparam logic [JobVecW-1:0] QuantumVec = JobVecW'(QuantumVectors);
+  localparam int unsigned StartWaitW = $clog2(StartWait + 1);
 
   typedef enum logic [2:0] {
     TurnIdle,
@@ -89,101 +92,96 @@ module mzd_sched_dwrr
     JobIssue
   } turn_state_e;
 
-  turn_state_e                                      turn_state_q;
-  logic           [    CellIdxW-1:0]                turn_cell_q;
-  logic                                             turn_held_q;
+  turn_state_e                                       turn_state_q;
+  logic           [    CellIdxW-1:0]                 turn_cell_q;
+  logic                                              turn_early_q;
 
   // per-cell accounting
-  logic           [    NumCells-1:0][ DeficitW-1:0] deficit_q;
-  logic           [    NumCells-1:0][VecCountW-1:0] vec_count_q;
-  logic           [    NumCells-1:0][VecCountW-1:0] dispatched_q;
-  logic           [    NumCells-1:0][ TileVecW-1:0] next_index_q;
-  logic           [    NumCells-1:0][  InAddrW-1:0] rd_ptr_q;
-  logic           [    NumCells-1:0][ OutAddrW-1:0] out_ptr_q;
-  logic           [    NumCells-1:0][RingSizeW-1:0] out_used_q;
-  logic           [    NumCells-1:0]                stalled_q;
-  logic           [    NumCells-1:0][ReadyVecW-1:0] ready_q;
-  logic           [    NumCells-1:0]                cut_q;
+  logic           [    NumCells-1:0][  DeficitW-1:0] deficit_q;
+  logic           [    NumCells-1:0][ VecCountW-1:0] vec_count_q;
+  logic           [    NumCells-1:0][ VecCountW-1:0] dispatched_q;
+  logic           [    NumCells-1:0][  TileVecW-1:0] next_index_q;
+  logic           [    NumCells-1:0][   InAddrW-1:0] rd_ptr_q;
+  logic           [    NumCells-1:0][  OutAddrW-1:0] out_ptr_q;
+  logic           [    NumCells-1:0][ RingSizeW-1:0] out_used_q;
+  logic           [    NumCells-1:0]                 stalled_q;
+  logic           [    NumCells-1:0]                 cut_q;
+  logic           [    NumCells-1:0]                 fresh_q;
+  logic           [    NumCells-1:0][StartWaitW-1:0] age_q;
 
   // loaded job state
   // verilator lint_off UNUSEDSIGNAL
   // weight is read at the turn start and in_base belongs to the ingress
-  mzd_cell_cfg_t                                    load_cfg_q;
+  mzd_cell_cfg_t                                     load_cfg_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [    CtxSlotW-1:0]                load_slot_q;
-  logic                                             load_ready_q;
-  logic                                             load_reserved_q;
-  logic           [   VecCountW-1:0]                load_present_q;
-  logic           [    TileVecW-1:0]                load_index_q;
-  logic           [    DeficitW-1:0]                load_deficit_q;
-  logic                                             load_stalled_q;
-  logic                                             load_unreleased_q;
-  logic           [     InAddrW-1:0]                load_rd_ptr_q;
-  logic           [    OutAddrW-1:0]                load_out_ptr_q;
+  logic           [    CtxSlotW-1:0]                 load_slot_q;
+  logic                                              load_ready_q;
+  logic           [   VecCountW-1:0]                 load_present_q;
+  logic           [    TileVecW-1:0]                 load_index_q;
+  logic           [    DeficitW-1:0]                 load_deficit_q;
+  logic                                              load_stalled_q;
+  logic                                              load_unreleased_q;
+  logic           [     InAddrW-1:0]                 load_rd_ptr_q;
+  logic           [    OutAddrW-1:0]                 load_out_ptr_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // sigma2 and the reciprocals go to the engine through the context stream
-  mzd_tile_meta_t                                   load_meta_q;
+  mzd_tile_meta_t                                    load_meta_q;
   // verilator lint_on UNUSEDSIGNAL
 
   // sized job
-  logic           [     JobVecW-1:0]                size_q;
-  logic           [     JobVecW-1:0]                limit_q;
-  logic           [RecBeatsMaxW-1:0]                rec_per_vec_q;
-  logic                                             partial_q;
-  logic                                             present_zero_q;
+  logic           [     JobVecW-1:0]                 size_q;
+  logic           [     JobVecW-1:0]                 limit_q;
+  logic           [RecBeatsMaxW-1:0]                 rec_per_vec_q;
+  logic                                              partial_q;
+  logic                                              present_zero_q;
 
   // checked job
-  mzd_job_t                                         job_q;
-  mzd_rd_req_t                                      rd_q;
-  logic                                             last_q;
-  logic           [   RelBeatsW-1:0]                release_q;
-  logic           [   RecBeatsW-1:0]                rec_q;
-  logic           [     InAddrW-1:0]                rd_next_q;
-  logic           [    OutAddrW-1:0]                out_next_q;
+  mzd_job_t                                          job_q;
+  mzd_rd_req_t                                       rd_q;
+  logic                                              last_q;
+  logic           [   RelBeatsW-1:0]                 release_q;
+  logic           [   RecBeatsW-1:0]                 rec_q;
+  logic           [     InAddrW-1:0]                 rd_next_q;
+  logic           [    OutAddrW-1:0]                 out_next_q;
 
   // issue
-  logic           [  EngineIdxW-1:0]                issue_engine_q;
-  logic                                             job_pend_q;
-  logic                                             rd_pend_q;
+  logic           [  EngineIdxW-1:0]                 issue_engine_q;
+  logic                                              job_pend_q;
+  logic                                              rd_pend_q;
 
   // ===========================================================================
   // Turn selection
   // ===========================================================================
 
-  logic           [    NumCells-1:0][ DeficitW-1:0] start_deficit;
-  logic           [    NumCells-1:0][VecCountW-1:0] present;
-  logic           [    NumCells-1:0]                covered;
-  logic           [    NumCells-1:0]                drained;
-  logic           [    NumCells-1:0]                slots_full;
-  logic           [    NumCells-1:0]                candidate;
-  logic           [    NumCells-1:0]                resume;
-  logic                                             candidate_valid;
-  logic           [    CellIdxW-1:0]                candidate_pick;
-  logic                                             resume_valid;
-  logic           [    CellIdxW-1:0]                resume_pick;
-  logic                                             resume_turn;
-  logic                                             turn_go;
-  logic                                             others_waiting;
-  logic                                             engine_found;
-  logic           [    NumCells-1:0]                unused_candidate_grant;
-  logic           [    NumCells-1:0]                unused_resume_grant;
+  logic           [    NumCells-1:0][  DeficitW-1:0] start_deficit;
+  logic           [    NumCells-1:0][ VecCountW-1:0] present;
+  logic           [    NumCells-1:0]                 backlogged;
+  logic           [    NumCells-1:0]                 resume;
+  logic           [    NumCells-1:0]                 early;
+  logic                                              candidate_valid;
+  logic           [    CellIdxW-1:0]                 candidate_pick;
+  logic                                              resume_valid;
+  logic           [    CellIdxW-1:0]                 resume_pick;
+  logic                                              early_valid;
+  logic           [    CellIdxW-1:0]                 early_pick;
+  logic                                              turn_go;
+  logic                                              engine_found;
+  logic           [    NumCells-1:0]                 unused_candidate_grant;
+  logic           [    NumCells-1:0]                 unused_resume_grant;
+  logic           [    NumCells-1:0]                 unused_early_grant;
 
-  // A turn starts only when its ready contexts and the tiles in prep hold its
-  // deficit, or when prep can add nothing to it, so the turns of other cells
-  // do not move into the middle of it while prep has not yet taken its tiles.
-  // A turn whose first tile is still in prep starts only while every engine
-  // has input left to read, so its wait costs no engine cycle.
-  // A turn cut short by a context in prep is completed by the deficit it kept,
-  // with no new grant. It resumes ahead of the round once its ready contexts
-  // hold that deficit or fill all four slots, so the grant is not pushed into
-  // the next round.
+  // Every backlogged cell takes its turn in round order, and the turn waits
+  // for the contexts of its grant while prep makes them, so a cell bound by
+  // prep still receives its share. A cell that has waited StartWait cycles for
+  // its first turn after an idle spell is served one job ahead of the round,
+  // and a turn that waits for prep then ends and resumes after it with the
+  // deficit it kept.
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
-      logic [ DeficitW:0] grant;
-      logic [ DeficitW:0] top;
-      logic [ DeficitW:0] sum;
-      logic [ReadyVecW:0] held_vectors;
+      logic [DeficitW:0] grant;
+      logic [DeficitW:0] top;
+      logic [DeficitW:0] sum;
 
       // deficit at the turn start
       grant = (DeficitW + 1)'({cell_cfg_i[c].weight, QuantumW'(0)});
@@ -194,30 +192,23 @@ module mzd_sched_dwrr
       sum = grant + (DeficitW + 1)'(deficit_q[c]);
       start_deficit[c] = DeficitW'((sum > top) ? top : sum);
 
-      // contexts against the turn
       present[c] = vec_count_q[c] - dispatched_q[c];
-      held_vectors = (ReadyVecW + 1)'(ready_q[c]) + (ReadyVecW + 1)'(vectors_reserved_i[c]);
-      covered[c] = (cur_ready_i[c] || engine_dry_i == '0) && !count_pending_i[c]
-                && held_vectors >= (ReadyVecW + 1)'(start_deficit[c]);
-      drained[c] = present[c] <= VecCountW'(ready_q[c]) && tiles_reserved_i[c] == '0;
-      slots_full[c] = tiles_ready_i[c] == (CtxSlotW + 1)'(CtxSlots);
-
-      candidate[c] = cell_state_i[c] == CellActive && present[c] != '0
-                  && (covered[c] || drained[c] || slots_full[c]);
-      resume[c] = candidate[c] && cur_ready_i[c] && cut_q[c] && deficit_q[c] != '0
-               && (ready_q[c] >= ReadyVecW'(deficit_q[c]) || slots_full[c]);
+      backlogged[c] = cell_state_i[c] == CellActive && present[c] != '0;
+      resume[c] = backlogged[c] && cut_q[c] && deficit_q[c] != '0;
+      early[c] = backlogged[c] && fresh_q[c] && age_q[c] == StartWaitW'(StartWait)
+              && cur_ready_i[c];
     end
   end
 
-  // The round pointer moves on ordinary turns only, so a resumed turn keeps
-  // the order of the round. Both arbiters keep their own copy of turn_cell_q.
+  // The round pointer moves on ordinary turns only, so an early or resumed
+  // turn keeps the order of the round.
   mzd_rr_arb #(
       .Width(NumCells)
   ) u_turn_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (candidate),
-      .advance_i(turn_go && !resume_valid),
+      .req_i    (backlogged),
+      .advance_i(turn_go && !early_valid && !resume_valid),
       .valid_o  (candidate_valid),
       .grant_o  (unused_candidate_grant),
       .index_o  (candidate_pick)
@@ -229,27 +220,47 @@ module mzd_sched_dwrr
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (resume),
-      .advance_i(turn_go),
+      .advance_i(turn_go && !early_valid),
       .valid_o  (resume_valid),
       .grant_o  (unused_resume_grant),
       .index_o  (resume_pick)
   );
 
-  assign resume_turn = resume_valid;
+  mzd_rr_arb #(
+      .Width(NumCells)
+  ) u_early_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (early),
+      .advance_i(turn_go),
+      .valid_o  (early_valid),
+      .grant_o  (unused_early_grant),
+      .index_o  (early_pick)
+  );
 
-  // While another backlogged cell waits for prep, the next turn is chosen only
-  // once an engine can take a job, so that cell is not passed over while the
-  // engines are still busy. Otherwise the turn is chosen at once.
-  always_comb begin
-    others_waiting = 1'b0;
-    for (int unsigned c = 0; c < NumCells; c++) begin
-      if (cell_state_i[c] == CellActive && present[c] != '0 && !candidate[c]) begin
-        others_waiting = 1'b1;
+  assign turn_go = turn_state_q == TurnIdle;
+
+  // first turn after an idle spell
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '1;
+      age_q   <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCells; c++) begin
+        if (cell_state_i[c] != CellActive || (present[c] == '0 && jobs_empty_i[c])) begin
+          fresh_q[c] <= 1'b1;
+        end else if (turn_state_q == TurnStart && turn_cell_q == CellIdxW'(c)) begin
+          fresh_q[c] <= 1'b0;
+        end
+
+        if (!fresh_q[c] || !backlogged[c]) begin
+          age_q[c] <= '0;
+        end else if (age_q[c] != StartWaitW'(StartWait)) begin
+          age_q[c] <= age_q[c] + 1'b1;
+        end
       end
     end
   end
-
-  assign turn_go = turn_state_q == TurnIdle && (engine_found || resume_valid || !others_waiting);
 
   // ===========================================================================
   // Job sizing
@@ -364,25 +375,13 @@ module mzd_sched_dwrr
     rd_next.beats = job_rd;
   end
 
-  // A turn that started with its deficit in ready contexts and tiles in prep
-  // waits for a tile that prep has taken, unless an engine has read all input
-  // of its jobs while another cell could take the turn. Prep finishes its
-  // tiles in order, so the wait is bounded by two tiles of prep. Any other
-  // turn ends at a context that is not ready.
+  // An ordinary or resumed turn waits for the context of its current tile,
+  // unless a cell is due to start early. Prep takes the rest of a started
+  // grant first, so the wait is bounded by the prep time of that grant.
   logic prep_wait;
-  logic others_ready;
 
-  always_comb begin
-    others_ready = 1'b0;
-    for (int unsigned c = 0; c < NumCells; c++) begin
-      if (CellIdxW'(c) != turn_cell_q && (candidate[c] || resume[c])) begin
-        others_ready = 1'b1;
-      end
-    end
-  end
-
-  assign prep_wait = turn_held_q && !load_ready_q && load_reserved_q && !present_zero_q
-                  && load_deficit_q != '0 && !(others_ready && engine_dry_i != '0);
+  assign prep_wait = !turn_early_q && !load_ready_q && !present_zero_q && load_deficit_q != '0
+                  && !early_valid;
 
   // ===========================================================================
   // Engine choice and issue
@@ -442,34 +441,35 @@ module mzd_sched_dwrr
     if (!rst_ni) begin
       turn_state_q   <= TurnIdle;
       turn_cell_q    <= CellIdxW'(NumCells - 1);
-      turn_held_q    <= 1'b0;
+      turn_early_q   <= 1'b0;
       issue_engine_q <= '0;
       job_pend_q     <= 1'b0;
       rd_pend_q      <= 1'b0;
     end else begin
       unique case (turn_state_q)
         TurnIdle: begin
-          if (!turn_go) begin
-            turn_state_q <= TurnIdle;
-          end else if (resume_turn) begin
+          if (early_valid) begin
+            turn_cell_q  <= early_pick;
+            turn_early_q <= 1'b1;
+            turn_state_q <= TurnStart;
+          end else if (resume_valid) begin
             turn_cell_q  <= resume_pick;
+            turn_early_q <= 1'b0;
             turn_state_q <= TurnStart;
           end else if (candidate_valid) begin
             turn_cell_q  <= candidate_pick;
+            turn_early_q <= 1'b0;
             turn_state_q <= TurnStart;
           end
         end
         // A turn whose cell leaves ACTIVE for even one cycle is dropped before
         // commit. A flush can complete and the cell be enabled again while a
         // job is in load, size or check, and that job belongs to the old epoch.
-        TurnStart: begin
-          turn_state_q <= turn_active ? JobLoad : TurnIdle;
-          turn_held_q  <= covered[turn_cell_q];
-        end
-        JobLoad: turn_state_q <= turn_active ? JobSize : TurnIdle;
-        JobSize: turn_state_q <= turn_active ? JobCheck : TurnIdle;
-        // A job that cannot be issued ends the turn, also when its context is
-        // still in prep, so that the next candidate is served at once.
+        TurnStart: turn_state_q <= turn_active ? JobLoad : TurnIdle;
+        JobLoad:   turn_state_q <= turn_active ? JobSize : TurnIdle;
+        JobSize:   turn_state_q <= turn_active ? JobCheck : TurnIdle;
+        // A job that cannot be issued ends the turn, except while its context
+        // is in prep.
         JobCheck: begin
           if (eligible) begin
             turn_state_q <= JobSelect;
@@ -497,10 +497,10 @@ module mzd_sched_dwrr
             rd_pend_q <= 1'b0;
           end
           if (issue_done) begin
-            turn_state_q <= JobLoad;
+            turn_state_q <= turn_early_q ? TurnIdle : JobLoad;
           end
         end
-        default: turn_state_q <= TurnIdle;
+        default:   turn_state_q <= TurnIdle;
       endcase
     end
   end
@@ -515,7 +515,6 @@ module mzd_sched_dwrr
       load_meta_q       <= '0;
       load_slot_q       <= '0;
       load_ready_q      <= 1'b0;
-      load_reserved_q   <= 1'b0;
       load_present_q    <= '0;
       load_index_q      <= '0;
       load_deficit_q    <= '0;
@@ -539,7 +538,6 @@ module mzd_sched_dwrr
         load_meta_q       <= cur_meta_i[turn_cell_q];
         load_slot_q       <= cur_slot_i[turn_cell_q];
         load_ready_q      <= cur_ready_i[turn_cell_q];
-        load_reserved_q   <= tiles_reserved_i[turn_cell_q] != '0;
         load_present_q    <= vec_count_q[turn_cell_q] - dispatched_q[turn_cell_q];
         load_index_q      <= next_index_q[turn_cell_q];
         load_deficit_q    <= deficit_q[turn_cell_q];
@@ -601,17 +599,14 @@ module mzd_sched_dwrr
       out_ptr_q    <= '0;
       out_used_q   <= '0;
       stalled_q    <= '0;
-      ready_q      <= '0;
       cut_q        <= '0;
     end else begin
       vec_count_q <= vec_count_i;
       stalled_q   <= in_stalled_i;
-      ready_q     <= ready_now;
 
       for (int unsigned c = 0; c < NumCells; c++) begin
         if (cell_reset_i[c]) begin
           deficit_q[c]    <= '0;
-          ready_q[c]      <= '0;
           cut_q[c]        <= 1'b0;
           dispatched_q[c] <= '0;
           next_index_q[c] <= '0;
@@ -624,16 +619,18 @@ module mzd_sched_dwrr
             deficit_q[c] <= '0;
             cut_q[c]     <= 1'b0;
           end else if (turn_cell_q == CellIdxW'(c)) begin
+            // an early turn holds one quantum for its single job
             if (turn_state_q == TurnStart) begin
-              deficit_q[c] <= start_deficit[c];
+              deficit_q[c] <= turn_early_q ? DeficitW'(QuantumVectors) : start_deficit[c];
               cut_q[c]     <= 1'b0;
-            end else if (turn_state_q == JobCheck && !eligible && (present_zero_q || starved)) begin
+            end else if (turn_state_q == JobCheck && !eligible
+                         && (present_zero_q || starved || turn_early_q)) begin
               deficit_q[c] <= '0;
             end else if (commit) begin
-              deficit_q[c] <= deficit_q[c] - DeficitW'(size_q);
+              deficit_q[c] <= turn_early_q ? '0 : deficit_q[c] - DeficitW'(size_q);
             end
-            if (turn_state_q == JobCheck && !load_ready_q && !present_zero_q && !prep_wait
-                && deficit_q[c] != '0) begin
+            if (turn_state_q == JobCheck && !turn_early_q && !load_ready_q && !present_zero_q
+                && !prep_wait && deficit_q[c] != '0) begin
               cut_q[c] <= 1'b1;
             end
           end
@@ -667,6 +664,7 @@ module mzd_sched_dwrr
   logic [NumCells-1:0][PrepWantW-1:0] want;
   logic [NumCells-1:0]                want_current;
   logic [NumCells-1:0]                servable;
+  logic [NumCells-1:0]                starting;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCells; c++) begin
@@ -687,25 +685,31 @@ module mzd_sched_dwrr
       // input beyond the held contexts, so a header prep can take
       servable[c] = slot_free_i[c] && present[c] > VecCountW'(ready_now[c])
           + VecCountW'(vectors_reserved_i[c]);
+      starting[c] = fresh_q[c] && servable[c] && tiles_ready_i[c] == '0
+                 && tiles_reserved_i[c] == '0;
     end
   end
 
-  // The rest of a grant that has started comes first. A next grant is asked
-  // for in the order of the turns that will use it: a cell asks only while no
-  // cell that comes before it in the round, counted from the cell of the last
-  // ordinary turn, wants vectors that prep can take now. Prep visits cells in cell order, so it would otherwise fill the cells
-  // that follow its last visit and leave the next turns short. A cell without
-  // input beyond its contexts holds nobody back, because its next header may
-  // not have arrived.
+  // The first tile of a cell that starts after an idle spell comes first, so
+  // its start does not wait for the grants of the other cells. Then comes the
+  // rest of a grant that has started. A next grant is asked for in the order
+  // of the turns that will use it: a cell asks only while no cell that comes
+  // before it in the round, counted from the cell of the last ordinary turn,
+  // wants vectors that prep can take now. Prep visits cells in cell order, so
+  // it would otherwise fill the cells that follow its last visit and leave the
+  // next turns short. A cell without input beyond its contexts holds nobody
+  // back, because its next header may not have arrived.
   logic [NumCells-1:0]                need;
   logic [NumCells-1:0]                earlier_need;
   logic [CellIdxW-1:0]                round_cell_q;
   logic [NumCells-1:0][PrepWantW-1:0] want_q;
 
   logic                               current_wait;
+  logic                               start_wait;
 
   always_comb begin
     current_wait = 1'b0;
+    start_wait   = |starting;
     for (int unsigned c = 0; c < NumCells; c++) begin
       need[c] = want[c] != '0 && servable[c];
       current_wait = current_wait | (want_current[c] && servable[c]);
@@ -736,11 +740,12 @@ module mzd_sched_dwrr
       want_q       <= '0;
       round_cell_q <= CellIdxW'(NumCells - 1);
     end else begin
-      if (turn_go && !resume_turn && candidate_valid) begin
+      if (turn_go && !early_valid && !resume_valid && candidate_valid) begin
         round_cell_q <= candidate_pick;
       end
       for (int unsigned c = 0; c < NumCells; c++) begin
-        if (!want_current[c] && (current_wait || earlier_need[c])) begin
+        if (!starting[c] && (start_wait || (!want_current[c] && (current_wait || earlier_need[c]))))
+        begin
           want_q[c] <= '0;
         end else begin
           want_q[c] <= want[c];
@@ -780,10 +785,18 @@ module mzd_sched_dwrr
       turn_state_q == JobCheck && !eligible && !(prep_wait && turn_active)
       |=> turn_state_q == TurnIdle);
 
-  a_wait_on_taken_tile :
+  a_early_single_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      turn_state_q == JobCheck && !eligible && turn_state_q != TurnIdle && prep_wait
-      |-> turn_held_q && load_reserved_q && !load_ready_q);
+      turn_state_q == JobIssue && turn_early_q && issue_done |=> turn_state_q == TurnIdle);
+
+  a_early_after_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_state_q == TurnIdle && early_valid
+      |-> fresh_q[early_pick] && age_q[early_pick] == StartWaitW'(StartWait));
+
+  a_early_no_deficit_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_early_q && turn_state_q == JobIssue |-> deficit_q[turn_cell_q] == '0);
 
   logic [DeficitW-1:0] turn_deficit;
   assign turn_deficit = deficit_q[turn_cell_q];
@@ -807,13 +820,19 @@ module mzd_sched_dwrr
   ));
 
   // a turn that starts with its deficit in ready contexts never meets one in prep
-  logic turn_covered_q;
+  logic [NumCells-1:0][ReadyVecW-1:0] ready_q;
+  logic                               turn_covered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ready_q        <= '0;
       turn_covered_q <= 1'b0;
-    end else if (turn_state_q == TurnStart) begin
-      turn_covered_q <= ready_q[turn_cell_q] >= ReadyVecW'(start_deficit[turn_cell_q]);
+    end else begin
+      ready_q <= ready_now;
+      if (turn_state_q == TurnStart) begin
+        turn_covered_q <= !turn_early_q
+            && ready_q[turn_cell_q] >= ReadyVecW'(start_deficit[turn_cell_q]);
+      end
     end
   end
 

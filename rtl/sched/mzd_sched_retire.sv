@@ -30,7 +30,6 @@ module mzd_sched_retire
     output logic [  NumCells-1:0] jobs_empty_o,
     output logic [  NumCells-1:0] unreleased_o,
     output logic [NumEngines-1:0] engine_space_o,
-    output logic [NumEngines-1:0] engine_dry_o,
     // ingress release
     output logic                  release_valid_o,
     output logic [     CellW-1:0] release_cell_o,
@@ -135,9 +134,6 @@ module mzd_sched_retire
     // verilator lint_on UNUSEDSIGNAL
 
     assign engine_space_o[e] = read_ref_space[e] && rec_ref_space[e];
-
-    // no job of the engine has input left to read
-    assign engine_dry_o[e] = !read_ref_valid[e];
   end
 
   // ===========================================================================

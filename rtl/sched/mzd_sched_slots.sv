@@ -42,8 +42,7 @@ module mzd_sched_slots
     output logic            [NumCells-1:0][   CtxSlotW:0] tiles_ready_o,
     output logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o,
     output logic            [NumCells-1:0][   CtxSlotW:0] tiles_reserved_o,
-    output logic            [NumCells-1:0][ReadyVecW-1:0] vectors_reserved_o,
-    output logic            [NumCells-1:0]                count_pending_o
+    output logic            [NumCells-1:0][ReadyVecW-1:0] vectors_reserved_o
 );
 
   typedef enum logic [1:0] {
@@ -240,7 +239,6 @@ module mzd_sched_slots
       vectors_ready_o[c] = '0;
       tiles_reserved_o[c] = '0;
       vectors_reserved_o[c] = '0;
-      count_pending_o[c] = 1'b0;
       for (int unsigned s = 0; s < CtxSlots; s++) begin
         slot_live_o[c][s] = state_q[c][s] != SlotFree;
         if (state_q[c][s] == SlotReady && !last_q[c][s]) begin
@@ -251,8 +249,6 @@ module mzd_sched_slots
           tiles_reserved_o[c] = tiles_reserved_o[c] + 1'b1;
           if (known_q[c][s]) begin
             vectors_reserved_o[c] = vectors_reserved_o[c] + ReadyVecW'(count_q[c][s]);
-          end else begin
-            count_pending_o[c] = 1'b1;
           end
         end
       end

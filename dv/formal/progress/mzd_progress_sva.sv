@@ -218,7 +218,7 @@ bind mzd_sched mzd_progress_sva #(
     .turn_state_i    (u_dwrr.turn_state_q),
     .turn_cell_i     (u_dwrr.turn_cell_q),
     .deficit_i       (u_dwrr.deficit_q),
-    .candidate_i     (u_dwrr.candidate),
+    .candidate_i     (u_dwrr.backlogged),
     .load_ready_i    (u_dwrr.load_ready_q),
     .prep_wait_i     (u_dwrr.prep_wait),
     .load_present_i  (u_dwrr.load_present_q)

@@ -30,8 +30,6 @@ module sched_retire_formal
   logic [  NumCells-1:0] jobs_empty;
   logic [  NumCells-1:0] unreleased;
   logic [NumEngines-1:0] engine_space;
-  // the engine state the DWRR reads for its waits, not checked here
-  logic [NumEngines-1:0] unused_engine_dry;
   logic                  release_valid;
   logic [     CellW-1:0] release_cell;
   logic [     InAddrW:0] release_beats;
@@ -56,7 +54,6 @@ module sched_retire_formal
       .jobs_empty_o      (jobs_empty),
       .unreleased_o      (unreleased),
       .engine_space_o    (engine_space),
-      .engine_dry_o      (unused_engine_dry),
       .release_valid_o   (release_valid),
       .release_cell_o    (release_cell),
       .release_beats_o   (release_beats),

@@ -36,8 +36,7 @@ module mzd_sched_slots_sva
     input logic            [NumCells-1:0][   CtxSlotW:0] tiles_ready_o,
     input logic            [NumCells-1:0][ReadyVecW-1:0] vectors_ready_o,
     input logic            [NumCells-1:0][   CtxSlotW:0] tiles_reserved_o,
-    input logic            [NumCells-1:0][ReadyVecW-1:0] vectors_reserved_o,
-    input logic            [NumCells-1:0]                count_pending_o
+    input logic            [NumCells-1:0][ReadyVecW-1:0] vectors_reserved_o
 );
 
   // ===========================================================================
@@ -161,22 +160,19 @@ module mzd_sched_slots_sva
       ready_count_ok[c] = int'(tiles_ready_o[c]) == tags_q[c].size()
           && (!cur_ready_o[c] || vectors_ready_o[c] >= ReadyVecW'(cur_meta_o[c].hdr.count));
       begin
-        int   tiles;
-        int   vectors;
-        logic pending;
+        int tiles;
+        int vectors;
         tiles   = 0;
         vectors = 0;
-        pending = 1'b0;
         for (int s = 0; s < CtxSlots; s++) begin
           if (held_q[c][s]) begin
             tiles++;
             if (known_q[c][s]) vectors += count_q[c][s];
-            else pending = 1'b1;
           end
         end
         reserved_count_ok[c] = int'(tiles_reserved_o[c]) == tiles
             && int'(tiles_reserved_o[c]) >= reserved_q[c]
-            && int'(vectors_reserved_o[c]) == vectors && count_pending_o[c] == pending;
+            && int'(vectors_reserved_o[c]) == vectors;
       end
       reset_ok[c] = reserved_q[c] == 0 && !keep[c];
       for (int s = 0; s < CtxSlots; s++) begin
@@ -271,6 +267,5 @@ bind mzd_sched_slots mzd_sched_slots_sva #(
     .tiles_ready_o     (tiles_ready_o),
     .vectors_ready_o   (vectors_ready_o),
     .tiles_reserved_o  (tiles_reserved_o),
-    .vectors_reserved_o(vectors_reserved_o),
-    .count_pending_o   (count_pending_o)
+    .vectors_reserved_o(vectors_reserved_o)
 );

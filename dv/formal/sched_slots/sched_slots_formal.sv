@@ -45,7 +45,6 @@ module sched_slots_formal
   logic           [NumCells-1:0][ReadyVecW-1:0] vectors_ready;
   logic           [NumCells-1:0][   CtxSlotW:0] tiles_reserved;
   logic           [NumCells-1:0][ReadyVecW-1:0] vectors_reserved;
-  logic           [NumCells-1:0]                count_pending;
 
   mzd_sched_slots #(
       .Cfg(Cfg)
@@ -78,8 +77,7 @@ module sched_slots_formal
       .tiles_ready_o     (tiles_ready),
       .vectors_ready_o   (vectors_ready),
       .tiles_reserved_o  (tiles_reserved),
-      .vectors_reserved_o(vectors_reserved),
-      .count_pending_o   (count_pending)
+      .vectors_reserved_o(vectors_reserved)
   );
 
   // ===========================================================================
@@ -284,20 +282,16 @@ module sched_slots_formal
 
   logic [NumCells-1:0][   CtxSlotW:0] expect_tiles;
   logic [NumCells-1:0][ReadyVecW-1:0] expect_vectors;
-  logic [NumCells-1:0]                expect_pending;
 
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
       expect_tiles[c]   = '0;
       expect_vectors[c] = '0;
-      expect_pending[c] = 1'b0;
       for (int s = 0; s < CtxSlots; s++) begin
         if (held_q[c][s]) begin
           expect_tiles[c] = expect_tiles[c] + 1'b1;
           if (known_q[c][s]) begin
             expect_vectors[c] = expect_vectors[c] + ReadyVecW'(count_q[c][s]);
-          end else begin
-            expect_pending[c] = 1'b1;
           end
         end
       end
@@ -330,7 +324,6 @@ module sched_slots_formal
         a_reserved_tiles :
         assert (tiles_reserved[c] == expect_tiles[c] && 3'(tiles_reserved[c]) >= reserved_q[c]);
         a_reserved_vectors : assert (vectors_reserved[c] == expect_vectors[c]);
-        a_count_pending : assert (count_pending[c] == expect_pending[c]);
       end
 
       // a count lands in the newest slot, which is still reserved and has
