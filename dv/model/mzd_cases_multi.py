@@ -18,6 +18,7 @@ SEEDS = {
     "reset_midtraffic": 4006,
     "throughput_64qam": 4007,
     "throughput_k32": 4007,
+    "throughput_one_cell_tile32": 4018,
     "fairness": 4008,
     "fairness_rate_window": 4008,
     "weight_change": 4008,
@@ -384,6 +385,13 @@ def throughput_64qam(rng):
     return wide + narrow + dense + dense_narrow + deep + deep_narrow, notes
 
 
+def throughput_one_cell_tile32(rng):
+    q64 = Config(2, 16, 0, 12)
+    phases, _ = runners(rng, [0], [q64], [32] * 32, nr=16, pool_size=32, flags=FLAG_PRIORS,
+                        prior_beats=1)
+    return phases, ["cell 0 alone, 32 tiles of 32 vectors"]
+
+
 def fairness(rng):
     q64 = Config(2, 16, 0, 12)
     wide, tag = runners(rng, [0], [q64], [256], nr=8, pool_size=32)
@@ -539,6 +547,7 @@ CASES = {
     "reset_midtraffic": reset_midtraffic,
     "throughput_64qam": throughput_64qam,
     "throughput_k32": throughput_64qam,
+    "throughput_one_cell_tile32": throughput_one_cell_tile32,
     "fairness": fairness,
     "fairness_rate_window": fairness,
     "fairness_paced_tile32": fairness_paced,

@@ -249,9 +249,10 @@
     return mask[cell_id];
   endfunction
 
-  // Vectors per cycle of the cells in mask between their records skip and skip + count
+  // Cycles between the records skip and skip + count of the cells in mask
   // (counted from log entry from); 0 when the log is shorter.
-  function automatic real log_rate(input int from, input int mask, input int skip, input int count);
+  function automatic longint unsigned log_span(input int from, input int mask, input int skip,
+                                               input int count);
     int seen;
     longint unsigned first;
     seen = 0;
@@ -259,12 +260,20 @@
     for (int i = from; i < rec_log_cycle.size(); i++) begin
       if (!in_mask(rec_log_cell[i], mask)) continue;
       if (seen == skip) first = rec_log_cycle[i];
-      if (seen == skip + count) return real'(count) / real'(rec_log_cycle[i] - first);
+      if (seen == skip + count) return rec_log_cycle[i] - first;
       seen++;
     end
     fail($sformatf("record log holds %0d records of mask 0x%0h, %0d needed", seen, mask,
                    skip + count + 1));
-    return 0.0;
+    return 0;
+  endfunction
+
+  // Vectors per cycle over the same records, 0 when the log is shorter.
+  function automatic real log_rate(input int from, input int mask, input int skip, input int count);
+    longint unsigned span;
+    span = log_span(from, mask, skip, count);
+    if (span == 0) return 0.0;
+    return real'(count) / real'(span);
   endfunction
 
   task automatic figure(input string name, input real value, input string unit,
@@ -959,6 +968,54 @@
     engine_target = 1.0 / 16.0;
     throughput_set(find_phase(4, 4), find_phase(5, 5), "throughput_64qam_k32",
                    "Nt 4, Nr 16, 64-QAM, K 32, priors", 0.125);
+  endtask
+
+  // ===========================================================================
+  // throughput_one_cell_tile32
+  // ===========================================================================
+
+  localparam int unsigned OneCellRing = 1024;
+  localparam int unsigned OneCellDcredit = 8192;
+  localparam int unsigned OneCellSkip = 128;
+  localparam int unsigned OneCellWindow = 768;
+  localparam real OneCellTarget = 0.25;
+
+  task automatic test_throughput_one_cell_tile32();
+    phase_t p;
+    int from;
+    longint unsigned span;
+    real rate;
+    read_phases();
+    quiet_streams();
+    p = find_phase(0, 0);
+    program_cell(0, p, 1, 0, OneCellRing, 0, OneCellRing);
+    load_dcredit(0, OneCellDcredit);
+    enable_cell(0);
+    u_sink.auto_return[0] = 1'b1;
+
+    // all tiles queued at once, sent as credits allow
+    from = rec_log_cycle.size();
+    watch_idle(from + OneCellSkip, from + OneCellSkip + OneCellWindow);
+    feed(0, p, 1);
+    score_all(32'h1);
+    span = log_span(from, 32'h1, OneCellSkip, OneCellWindow);
+    rate = log_rate(from, 32'h1, OneCellSkip, OneCellWindow);
+    u_idle.report("throughput_one_cell_tile32");
+    $display("throughput_one_cell_tile32: %0d records in %0d cycles", OneCellWindow, span);
+    figure("throughput_one_cell_tile32", rate, "vectors/cycle",
+           $sformatf("Nt 4, Nr 16, 64-QAM, K 16, priors, tiles of 32, 1 cell, rings of %0d beats, records %0d..%0d of %0d, target %0.3f",
+                     OneCellRing, OneCellSkip, OneCellSkip + OneCellWindow, p.records,
+                     OneCellTarget));
+
+    // pass when (768 - engines) / cycles >= 0.25, one vector per engine at the window edges
+    if (span == 0 || real'(OneCellWindow - Cfg.num_engines) < real'(span) * OneCellTarget) begin
+      fail($sformatf("throughput_one_cell_tile32: %0d - %0d vectors in %0d cycles, target %0.4f",
+                     OneCellWindow, Cfg.num_engines, span, OneCellTarget));
+    end
+
+    if (u_src.backlog(0) != 0) fail("cell 0: input left unsent");
+    reg_expect(cell_reg(0, CellServed), 32'(p.records), "SERVED");
+    expect_status(0, 32'h0, "STATUS");
   endtask
 
   // ===========================================================================
@@ -1745,6 +1802,7 @@
       "fairness_paced_tile16": return 1_500_000;
       "fairness_paced_mixed", "fairness_paced_mixed_prep": return 2_000_000;
       "throughput_64qam", "throughput_k32", "start_latency", "isolation_stall": return 600_000;
+      "throughput_one_cell_tile32": return 100_000;
       "prep_bound_cell": return 1_000_000;
       default: return 400_000;
     endcase
@@ -1753,7 +1811,8 @@
   function automatic bit multi_test(input string name);
     case (name)
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
-      "reset_midtraffic", "throughput_64qam", "throughput_k32", "fairness", "fairness_rate_window",
+      "reset_midtraffic", "throughput_64qam", "throughput_k32", "throughput_one_cell_tile32",
+      "fairness", "fairness_rate_window",
       "fairness_paced_tile32", "fairness_paced_tile33", "fairness_paced_tile16", "fairness_paced_mixed",
       "fairness_paced_mixed_prep", "start_latency", "weight_change", "prep_bound_cell":
       return 1'b1;
@@ -1771,6 +1830,7 @@
       "reset_midtraffic": test_reset_midtraffic();
       "throughput_64qam": test_throughput_64qam();
       "throughput_k32": test_throughput_k32();
+      "throughput_one_cell_tile32": test_throughput_one_cell_tile32();
       "fairness": test_fairness(1'b0);
       "fairness_rate_window": test_fairness(1'b1);
       "fairness_paced_tile32": test_fairness_paced(1'b0);
