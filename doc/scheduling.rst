@@ -778,68 +778,68 @@ the allowance has run out, while a backlogged cell waits for its context, is
 charged to tile_context_not_ready, because only a turn that waits for prep
 holds the dispatcher that long.
 
-``make test-top-prep_bound_cell`` checks that no cycle is lost to a prep
-wait when one cell is bound by prep. Cells 0, 1 and 2 run at weights 1, 2
-and 1 with tiles of 256 vectors, and cell 3 at weight 4 with tiles of 1 to 4
-vectors, which the sender queues as fast as the cell's credits allow. Every
-tile has 4 layers, Nr 16, 64-QAM and K 16, without priors. Input and output
-rings are 128, 256, 128 and 512 beats (section 2.8). Prep finishes a tile
-about every 111 cycles, while an engine takes the vectors of a short tile
-in at most 32 cycles, so cell 3 nearly always has vectors present and its
-next context in prep. Cells 0 to 2 run 8, 16 and 8 tiles first with cell 3
-idle and then with cell 3 sending. Each rate is taken over records 1/8 to
-7/8 of cells 0 to 2, and the idle monitor counts over the same records.
-Every record of every cell is checked against the model.
+``make test-top-prep_bound_cell`` checks the weighted shares while one cell is
+bound by prep. Cells 0, 1 and 2 run at weights 1, 2 and 1 with tiles of 256
+vectors, and cell 3 at weight 4 with tiles of 1 to 4 vectors, which the
+sender queues as fast as the cell's credits allow. Every tile has 4 layers,
+Nr 16, 64-QAM and K 16, without priors. Input and output rings are 128, 256,
+128 and 512 beats (section 2.8). Prep finishes a tile about every 111
+cycles, while an engine takes the vectors of a short tile in at most 32
+cycles, so cell 3 nearly always has vectors present and its next context in
+prep. Cells 0 to 2 run 8, 16 and 8 tiles first with cell 3 idle and then
+with cell 3 sending. Each rate is taken over records 1/8 to 7/8 of cells 0
+to 2, and the idle monitor counts over the same records.
 
-In the second run the engine cycles of cell 3 are the following:
+The test fails on a record of any cell that differs from the model, on a
+SERVED count that differs from the records sent, and on a share outside its
+limit in the second run. The shares are counted over records 1/8 to 7/8 of
+cells 0 to 2 and the records of cell 3 that leave between them, which is
+12,288 records, in every window of 8,192 consecutive records at weights
+1:2:1:4 and with the limit of section 2.8. A span shorter than 8,192 records
+is checked whole as one window, and the printed figures then say so.
 
-* the cycles of its vectors, from the cycle in which an engine takes one to
-  the cycle before it can take the next (8 cycles at 64-QAM and K 16),
-* every idle cycle of an engine that lies between two vectors of that
-  engine of which either belongs to a job of cell 3, except cycles charged
-  to tile_context_not_ready. These are the context stream of the job queued
-  behind a job of cell 3, which a job of fewer than about six vectors does
-  not hide, the cycles in which the engine has no job because its order slot
-  or job references are still held by short jobs, and the reads of the first
-  vector packet of each job.
+The other figures are printed without a target. They are the rates of both
+runs, the rate of cell 3, its share S of the engine cycles, the lost cycles
+by cause and the cost of cell 3 beyond its own engine cycles. S counts the
+cycles of the vectors of cell 3 and every idle cycle of an engine next to a
+job of cell 3, except cycles charged to tile_context_not_ready, over all
+engine cycles of the window. With R_idle and R_busy the rates of cells 0 to
+2 in the two runs, the cost is 1 - R_busy / (R_idle x (1 - S)).
 
-Idle cycles after the last vector of the window count with the job before
-them. The share S is the sum of these cycles over all engine cycles of the
-window. With R_idle and R_busy the record rates of cells 0 to 2 in the two
-runs, the cost of cell 3 beyond its own cycles is
-1 - R_busy / (R_idle x (1 - S)), and it must not exceed 2 %. The test also
-fails on any lost cycle charged to tile_context_not_ready in either run. It
-prints the rates, S, the rate of cell 3, the lost cycles of both runs by
-cause and the cost.
+The worst windows of the second run are listed below, from 4,097 windows.
 
-The table gives the figures of ``make test-top-prep_bound_cell``. Lost
+====  ======  ============  ===========
+Cell  Weight  Worst window  Limit
+====  ======  ============  ===========
+0     1       1,024         1,024 +-20
+1     2       2,048         2,048 +-40
+2     1       1,024         1,024 +-20
+3     4       4,096         4,096 +-81
+====  ======  ============  ===========
+
+The table gives the other figures of ``make test-top-prep_bound_cell``. Lost
 cycles are summed over both engines, and causes that are not listed have
 none.
 
 =============================================  ============  ============
 Figure                                         Cell 3 idle   Cell 3 busy
 =============================================  ============  ============
-Rate of cells 0 to 2 (vectors/cycle)           0.2500        0.2058
-Rate of cell 3 (vectors/cycle)                 none          0.0123
-Share S of cell 3                              none          17.16 %
-Lost cycles, job_shorter_than_quantum          0             7,142
-Lost cycles, dispatch_in_progress              0             178
-Lost cycles, tile_context_not_ready            0             0
-Cost beyond the cycles of cell 3                             0.60 %
+Rate of cells 0 to 2 (vectors/cycle)           0.2500        0.0201
+Rate of cell 3 (vectors/cycle)                 none          0.0201
+Share S of cell 3                              none          42.35 %
+Lost cycles, job_shorter_than_quantum          0             124,152
+Lost cycles, dispatch_in_progress              0             85,639
+Lost cycles, tile_context_not_ready            0             303,212
+Cost beyond the cycles of cell 3                             86.05 %
 =============================================  ============  ============
 
-Every lost cycle of the second run lies next to a job of cell 3, so every
-engine cycle outside S carried a vector of cells 0 to 2. The rate is taken
-at the output port while S is counted at the engines, so the figure is off
-by the change in the vectors of cells 0 to 2 in flight between the two ends
-of the window, which can be a whole 32-vector job. The window is therefore
-6,144 records long, where one job moves the cost by 0.5 %. With a window of
-1,536 records (2, 4 and 2 tiles) an earlier RTL gave 2.04 %, because the
-engines issued 1,568 vectors of cells 0 to 2 in the window and 1,536 of
-their records left. With an earlier rule, under which a turn waited for a
-context in prep, the test lost 75,576 engine cycles to prep waits in the
-shorter window, and cells 0 to 2 ran at 0.0200 vectors/cycle, a cost of
-86.02 % with S at 42.8 %.
+Cell 3 receives exactly its share, and the engines stand idle while its
+turns wait for prep (section 2.4). Cells 0 to 2 therefore run at the rate of
+cell 3, because their weights add up to its weight. The waits are charged to
+tile_context_not_ready and lie outside S, so they account for nearly all of
+the cost. Under the earlier rule, by which a turn did not hold the engines
+for prep while another cell could be served, cells 0 to 2 ran at 0.2058
+vectors per cycle with S at 17.16 %, a cost of 0.60 %.
 
 ``corner:8_16_32_4/throughput_k32`` (``make
 test-corner-8_16_32_4-throughput_k32``) runs the same four cases at 64-QAM

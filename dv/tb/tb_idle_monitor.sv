@@ -271,10 +271,6 @@ module tb_idle_monitor #(
     end
   endtask
 
-  function automatic bit is_prep_wait(input int cause);
-    return cause == CauseNoContext;
-  endfunction
-
   // idle cycles of every engine in which some cell was ready
   function automatic longint lost_cycles(input int cause);
     longint sum;

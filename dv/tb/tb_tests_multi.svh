@@ -1629,6 +1629,58 @@
     join_none
   endtask
 
+  function automatic real count_distance(input int value, input real target);
+    return (real'(value) > target) ? real'(value) - target : target - real'(value);
+  endfunction
+
+  // Worst count of each cell, at weights PrepWeight, over every window of
+  // FairWindow records among log entries first .. last. A span shorter than
+  // FairWindow is checked whole as one window, and its figures say so.
+  task automatic prep_share_windows(input int first, input int last, input string label);
+    int cells[$];
+    int count[4];
+    int worst[4];
+    int span;
+    int windows;
+    real target[4];
+    string extent;
+    for (int i = first; i <= last; i++) cells.push_back(rec_log_cell[i]);
+    span = (cells.size() < FairWindow) ? cells.size() : FairWindow;
+    windows = cells.size() - span + 1;
+    extent = (span < FairWindow) ?
+        $sformatf("whole span of %0d records, fewer than %0d", span, FairWindow) :
+        $sformatf("%0d windows of %0d records in a span of %0d", windows, span, cells.size());
+
+    for (int c = 0; c < 4; c++) begin
+      count[c] = 0;
+      target[c] = real'(span * PrepWeight[c]) / 8.0;
+    end
+    for (int i = 0; i < span; i++) if (cells[i] < 4) count[cells[i]]++;
+    worst = count;
+    for (int head = 1; head < windows; head++) begin
+      if (cells[head-1] < 4) count[cells[head-1]]--;
+      if (cells[head+span-1] < 4) count[cells[head+span-1]]++;
+      for (int c = 0; c < 4; c++) begin
+        if (count_distance(count[c], target[c]) > count_distance(worst[c], target[c])) begin
+          worst[c] = count[c];
+        end
+      end
+    end
+
+    for (int c = 0; c < 4; c++) begin
+      real deviation;
+      deviation = 100.0 * (real'(worst[c]) - target[c]) / target[c];
+      $display("FIGURE %s_cell%0d_worst_count %0d records (weight %0d, target %0.1f +/- %0.2f, %s)",
+               label, c, worst[c], PrepWeight[c], target[c], 0.02 * target[c], extent);
+      figure($sformatf("%s_cell%0d_worst_deviation", label, c), deviation, "% of own share",
+             "target within +/- 2");
+      if (deviation > 2.0 || deviation < -2.0) begin
+        fail($sformatf("%s: cell %0d receives %0d records in a window, target %0.1f +/- %0.2f",
+                       label, c, worst[c], target[c], 0.02 * target[c]));
+      end
+    end
+  endtask
+
   // Cells 0-2 run their tiles, with cell 3 idle or sending short tiles for as
   // long as they run.
   task automatic prep_bound_run(input phase_t p[4], input bit busy, input string label,
@@ -1672,6 +1724,28 @@
     rate = log_rate(from, 32'h7, skip, count);
     rate_tail(from, 32'h7, skip, count, label);
     if (busy) score_all(1 << 3);
+
+    // shares over records skip .. skip + count - 1 of cells 0-2 and the
+    // records of cell 3 between them
+    if (busy) begin
+      int seen;
+      int first;
+      int last;
+      seen = 0;
+      first = -1;
+      last = -1;
+      for (int i = from; i < rec_log_cell.size() && last < 0; i++) begin
+        if (!in_mask(rec_log_cell[i], 32'h7)) continue;
+        if (seen == skip) first = i;
+        if (seen == skip + count - 1) last = i;
+        seen++;
+      end
+      if (last < 0) begin
+        fail($sformatf("%s: %0d records of cells 0-2 logged, %0d needed", label, seen, skip + count));
+      end else begin
+        prep_share_windows(first, last, label);
+      end
+    end
     u_idle.report(label);
     share = u_idle.own_share();
 
@@ -1687,17 +1761,8 @@
              "cell 3 vector cycles and the idle cycles next to its jobs");
     end
     for (int k = 0; k < u_idle.cause_count(); k++) begin
-      longint lost;
-      string  target;
-      lost   = u_idle.lost_cycles(k);
-      target = u_idle.is_prep_wait(k) ? ", target 0" : "";
-      figure({label, "_lost_", u_idle.cause_name(k)}, real'(lost), "engine cycles", {
-             "while another cell could issue", target});
-      if (u_idle.is_prep_wait(k) && lost != 0) begin
-        fail($sformatf(
-             "%s: %0d engine cycles lost to a prep wait while another cell could issue", label, lost
-             ));
-      end
+      figure({label, "_lost_", u_idle.cause_name(k)}, real'(u_idle.lost_cycles(k)), "engine cycles",
+             "while another cell could issue, informative, no target");
     end
     u_idle.own_cell = -1;
   endtask
@@ -1722,13 +1787,12 @@
     prep_bound_run(p, 1'b0, "prep_bound_cell_idle", idle_rate, idle_share);
     prep_bound_run(p, 1'b1, "prep_bound_cell_busy", busy_rate, busy_share);
 
-    // cost beyond the engine cycles that cell 3 occupies
+    // Cell 3 takes its weighted share while its turns wait for prep, so the
+    // engines stand idle for it and the cost is printed without a limit.
     cost = 1.0 - busy_rate / (idle_rate * (1.0 - busy_share));
-    figure("prep_bound_cell_cost", 100.0 * cost, "%",
-           "rate of cells 0-2 against their idle-cell rate scaled to the cycles cell 3 leaves, target <= 2");
-    if (cost > 0.02) begin
-      fail($sformatf("cell 3 costs cells 0-2 %0.2f%% beyond its own engine cycles", 100.0 * cost));
-    end
+    figure("prep_bound_cell_cost", 100.0 * cost, "%", {
+           "rate of cells 0-2 against their idle-cell rate scaled to the cycles cell 3 leaves, ",
+           "informative, no target"});
     $display("cell 3 sent its short tiles %0d times, %0d records", prep_short_feeds,
              prep_short_feeds * p[3].records);
     for (int c = 0; c < 3; c++)
