@@ -14,7 +14,8 @@ UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qam accuracy_64qam \
               multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
               reset_midtraffic throughput_64qam fairness fairness_rate_window start_latency \
-              weight_change isolation_format isolation_pivot order_256qam flush_credit_hold cover_points \
+              start_latency_small_tiles weight_change isolation_format isolation_pivot order_256qam \
+              flush_credit_hold cover_points \
               prep_bound_cell llr_saturated flush_drain accuracy_16qam_seed2120 accuracy_16qam_seed2126 \
               accuracy_64qam_seed2164 fairness_paced_tile32 fairness_paced_tile33 fairness_paced_tile16 \
               fairness_paced_mixed fairness_paced_mixed_prep regs_no_comb_path

@@ -22,6 +22,7 @@ SEEDS = {
     "fairness_rate_window": 4008,
     "weight_change": 4008,
     "start_latency": 4009,
+    "start_latency_small_tiles": 4018,
     "isolation_format": 4010,
     "isolation_pivot": 4011,
     "order_256qam": 4012,
@@ -43,6 +44,9 @@ CHAIN_DRAW_LIMIT = 2000
 
 # tiles in the short-tile file of prep_bound_cell, replayed while the others run
 PREP_BOUND_TILES = 32
+
+# tiles per load cell in start_latency_small_tiles, each of 1 to 4 vectors
+SMALL_TILES = 40
 
 # tiles per cell in fairness_paced_mixed (part 0) and fairness_paced_mixed_prep (part 1)
 PACED_MIXED_TILES = [[48, 20, 100, 24], [8, 40, 57, 200]]
@@ -520,6 +524,21 @@ def start_latency(rng):
     return load + probe, ["load file replayed on seven cells, probe tile of 32 vectors"]
 
 
+def start_latency_small_tiles(rng):
+    q64 = Config(2, 16, 0, 12)
+    phases = []
+    tag = 0x6000
+    for cell in range(7):
+        counts = [int(v) for v in rng.integers(1, 5, size=SMALL_TILES)]
+        load, tag = runners(rng, [cell], [q64], counts, nr=16, tag=tag, pool_size=16)
+        phases += load
+    probe, _ = runners(rng, [7], [q64], [32], nr=16, tag=tag, pool_size=32)
+    notes = ["cells 0-6 each replay %d tiles of 1 to 4 vectors (%s vectors), cell 7 one "
+             "tile of 32 vectors" % (SMALL_TILES, ", ".join(str(len(p.records[0]))
+                                                         for p in phases))]
+    return phases + probe, notes
+
+
 def prep_bound_cell(rng):
     q64 = Config(2, 16, 0, 12)
     wide, tag = runners(rng, [0, 1, 2], [q64] * 3, [256], nr=16, pool_size=32)
@@ -548,6 +567,7 @@ CASES = {
     "fairness_paced_mixed_prep": fairness_paced_mixed,
     "weight_change": fairness,
     "start_latency": start_latency,
+    "start_latency_small_tiles": start_latency_small_tiles,
     "isolation_format": isolation_format,
     "isolation_pivot": isolation_pivot,
     "order_256qam": order_256qam,

@@ -38,7 +38,8 @@ TB_INCLUDES = dv/tb/tb_tests_multi.svh \
 # multi-cell, recovery and measurement tests
 MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconfig \
               reset_midtraffic throughput_64qam fairness fairness_rate_window start_latency \
-              weight_change isolation_format isolation_pivot order_256qam flush_credit_hold \
+              start_latency_small_tiles weight_change isolation_format isolation_pivot order_256qam \
+              flush_credit_hold \
               prep_bound_cell fairness_paced_tile32 fairness_paced_tile33 fairness_paced_tile16 \
               fairness_paced_mixed fairness_paced_mixed_prep
 

@@ -1589,6 +1589,92 @@
   endtask
 
   // ===========================================================================
+  // start_latency_small_tiles
+  // ===========================================================================
+
+  localparam int unsigned SmallTileTrials = 3;
+  localparam int unsigned SmallTileDelayMin = 1500;
+  localparam int unsigned SmallTileDelayMax = 3000;
+  localparam int unsigned SmallTileDelayStep =
+      (SmallTileDelayMax - SmallTileDelayMin) / SmallTileTrials;
+
+  task automatic test_start_latency_small_tiles();
+    phase_t load[7];
+    phase_t probe;
+    int delays[$];
+    longint idle;
+    longint latency;
+    longint excess;
+    longint worst;
+    read_phases();
+    quiet_streams();
+    if (NumCells < 8) begin
+      fail($sformatf("test needs 8 cells, the build has %0d", NumCells));
+      finish_test();
+    end
+    for (int c = 0; c < 7; c++) load[c] = find_phase(c, 0);
+    probe = find_phase(7, 0);
+    for (int c = 0; c < 8; c++) begin
+      reg_expect(cell_reg(c, CellWeight), 32'd1, "WEIGHT reset");
+      program_cell(c, (c < 7) ? load[c] : probe, 1, 128 * c, 128, 128 * c, 128);
+      load_dcredit(c, 4096);
+      enable_cell(c);
+      u_sink.auto_return[c] = 1'b1;
+    end
+
+    probe_latency(probe, idle);
+    figure("start_latency_small_tiles_idle", real'(idle), "cycles",
+           "cell 7 alone, tile of 32 vectors, last input beat to first output beat");
+
+    // Each trial renews the load and draws its delay from its own part of the
+    // range, so the probe meets the load at spread-out points.
+    worst = 0;
+    for (int trial = 0; trial < SmallTileTrials; trial++) begin
+      int delay;
+      int low;
+      int high;
+      low = SmallTileDelayMin + trial * SmallTileDelayStep;
+      high = low + SmallTileDelayStep;
+      do begin
+        delay = $urandom_range(high, low);
+      end while (delay inside {delays});
+      delays.push_back(delay);
+
+      for (int c = 0; c < 7; c++) feed(c, load[c], 1);
+      repeat (delay) @(posedge clk);
+      probe_latency(probe, latency);
+      for (int c = 0; c < 7; c++) begin
+        if (u_src.backlog(c) == 0) begin
+          fail($sformatf("load of cell %0d ran out in trial %0d", c, trial));
+        end
+      end
+
+      excess = latency - idle;
+      figure($sformatf("start_latency_small_tiles_trial%0d", trial), real'(excess), "cycles",
+             $sformatf("probe %0d cycles after the load, %0d to its first record, less alone",
+                       delay, latency));
+      if (excess > worst) worst = excess;
+      score_all(32'h7F);
+    end
+    figure("start_latency_small_tiles_worst", real'(worst), "cycles",
+           $sformatf("cells 0-6 on tiles of 1 to 4 vectors, 64-QAM K 16, %0d trials, target <= %0d",
+                     SmallTileTrials, LatencyTarget));
+    if (worst > LatencyTarget) begin
+      fail($sformatf("start latency %0d cycles behind tiles of 1 to 4 vectors", worst));
+    end
+
+    u_axil.idle(50);
+    for (int c = 0; c < 8; c++) begin
+      int served;
+      served = (c < 7) ? SmallTileTrials * load[c].records : (SmallTileTrials + 1) * probe.records;
+      if (u_sink.rec_q[c].size() != 0) fail($sformatf("cell %0d: extra records", c));
+      reg_expect(cell_reg(c, CellServed), 32'(served), "SERVED");
+      expect_status(c, 32'h0, "STATUS");
+    end
+    reg_expect(RegGlobalStatus, 32'h0, "GLOBAL_STATUS");
+  endtask
+
+  // ===========================================================================
   // prep_bound_cell
   // ===========================================================================
 
@@ -1744,7 +1830,9 @@
       "fairness_paced_tile32", "fairness_paced_tile33": return 1_000_000;
       "fairness_paced_tile16": return 1_500_000;
       "fairness_paced_mixed", "fairness_paced_mixed_prep": return 2_000_000;
-      "throughput_64qam", "throughput_k32", "start_latency", "isolation_stall": return 600_000;
+      "throughput_64qam", "throughput_k32", "start_latency", "start_latency_small_tiles",
+      "isolation_stall":
+      return 600_000;
       "prep_bound_cell": return 1_000_000;
       default: return 400_000;
     endcase
@@ -1755,7 +1843,8 @@
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
       "reset_midtraffic", "throughput_64qam", "throughput_k32", "fairness", "fairness_rate_window",
       "fairness_paced_tile32", "fairness_paced_tile33", "fairness_paced_tile16", "fairness_paced_mixed",
-      "fairness_paced_mixed_prep", "start_latency", "weight_change", "prep_bound_cell":
+      "fairness_paced_mixed_prep", "start_latency", "start_latency_small_tiles", "weight_change",
+      "prep_bound_cell":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -1780,6 +1869,7 @@
       "fairness_paced_mixed_prep": test_fairness_paced_mixed(1);
       "weight_change": test_weight_change();
       "start_latency": test_start_latency();
+      "start_latency_small_tiles": test_start_latency_small_tiles();
       "prep_bound_cell": test_prep_bound_cell();
       default: fail({"unknown test ", name});
     endcase
