@@ -12,7 +12,7 @@ Design Review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added R13
 to R17, a reading of the scheduler as built added R18, and defects found in
-the built design added R19 to R21. Each row gives the
+the built design added R19 to R24. Each row gives the
 failing case, its severity, the fix that the design carries, the test or run
 that covers it and its state for release 1.0.
 
@@ -316,25 +316,21 @@ The table lists every finding.
        cells are backlogged with ready contexts, so both engines run nearly
        dry for thousands of cycles per turn.
      - Serious
-     - A turn never waits for prep. A cell whose next context is not ready
-       ends its turn and keeps its deficit, which completes the turn at its
-       next visit. Prep takes at each visit the tiles that the cell's DWRR
-       grant still needs, so the contexts are filled in the order of the
-       turns from any starting state.
+     - Answered by the requirements, which ask for the weighted shares of
+       backlogged cells and set their 2 % cost limit only for a cell with a
+       stalled output or a faulting job. A turn waits for prep, so the
+       prep-bound cell receives its share and the engines wait with it. Prep
+       takes the tiles of the turn's grant first and the next grants in the
+       order of the turns.
      - ``make test-top-prep_bound_cell``, ``make test-top-fairness``,
-       ``make test-top-fairness_rate_window``, ``unit:sched/run-fairness``
-       (``sched_dwrr_fairness_tile32_lead``), ``make formal`` tasks
+       ``make test-top-fairness_paced_mixed_prep``, ``make formal`` tasks
        ``progress/prove_c2``, ``progress/prove_c3``, ``progress/prove_c2_e2``
-       and ``progress/prove_c3_e2`` (``a_prep_ends_turn``,
-       ``a_prep_keeps_deficit``). The top-level test fails on any engine
-       cycle lost to a prep wait while another cell could issue, and on a
-       cost above 2 % to the other cells beyond the engine cycles of the
-       prep-bound cell. It counts a prep wait only after a dispatch
-       allowance that is taken from the formal document. The share of the
-       prep-bound cell itself is not measured.
-     - Fixed, partly answered. The shares of cells that prep bounds alike
-       are met (R19). A cell bound by prep beside cells that are not keeps
-       less than its share (R20).
+       and ``progress/prove_c3_e2``. The top-level test fails on a share of
+       any of the four cells outside 2 % in a window of 8,192 records and
+       prints the engine cycles lost to prep waits and the cost to the other
+       cells without a target.
+     - Accepted, tested. Cells 0 to 2 run at 0.0201 vectors per cycle
+       beside the prep-bound cell, against 0.2500 without it.
    * - R19
      - Every cell sends tiles of 16 vectors and prep, at about 112 cycles a
        tile, is the bottleneck. A reserved slot counts as 32 vectors, so a
@@ -345,25 +341,25 @@ The table lists every finding.
      - Serious
      - Prep reports each tile's vector count from its header, so the turns
        and prep requests count reserved tiles by their real vectors. A turn
-       that started on its held vectors waits for a tile that prep has taken,
-       a cut turn resumes ahead of the round, the rest of a started grant is
-       asked of prep first and next grants in the order of the turns.
+       waits for its tiles in prep, the rest of a started grant is asked of
+       prep first and next grants in the order of the turns.
      - ``unit:sched/run-fairness`` (``sched_dwrr_fairness_tile16``),
+       ``unit:sched/run-fairness-mixed``,
        ``make test-top-fairness_paced_tile16``,
        ``make test-top-fairness_paced_mixed``. The windows at the output must
        hold every cell's share within 2 %.
-     - Fixed, tested. ``unit:sched/run-fairness-mixed`` misses the limit in
-       the first 12 windows of issued vectors and is a listed known failure.
+     - Fixed, tested.
    * - R20
      - Cell 0 at weight 4 sends tiles of 8 vectors and needs seven eighths of
        prep's time, while cells 1 to 3 send tiles of 40, 57 and 200 vectors.
        The shares can be met only by leaving the engines idle while cells 1
        to 3 could be served.
      - Moderate
-     - None. R18 keeps the engines serving the other cells, so cell 0 gets
-       less than its share.
-     - ``make test-top-fairness_paced_mixed_prep``, a listed known failure.
-     - Open, accepted.
+     - A turn waits for prep (R18), so the engines stand idle while cell 0's
+       turns wait.
+     - ``make test-top-fairness_paced_mixed_prep``. Every window at the
+       output must hold every cell's share within 2 %.
+     - Fixed, tested.
    * - R21
      - The register readies of mzd_csr follow BREADY and RREADY, and those of
        mzd_ldpc_csr follow the valids, within one cycle. The AMBA AXI
@@ -377,6 +373,38 @@ The table lists every finding.
        inputs change between clock edges, and any output that moves before
        the next edge fails the test.
      - Fixed, tested.
+   * - R22
+     - Cell 0 alone sends tiles of 32 vectors at Nr 16. A turn whose tile is
+       still in prep starts only while every engine has input, so prep works
+       only one tile ahead and the rate falls to 0.2354 vectors per cycle.
+     - Serious
+     - Every backlogged cell takes its turn and waits for prep (R18), so its
+       next grant is asked of prep while the current one is issued.
+     - ``make test-top-throughput_one_cell_tile32``, rate over records 128
+       to 896 at least 0.25 less one vector per engine.
+     - Fixed, tested.
+   * - R23
+     - Seven cells send tiles of 1 to 4 vectors and cell 7 one tile of 32.
+       Cell 7 holds no deficit, so prep takes its tile only after the grants
+       of the other cells, and its first record leaves 7,340 cycles after
+       its input.
+     - Serious
+     - A cell that starts after an idle spell has its first tile taken by
+       prep first, and after 2,560 cycles without a turn it is served one
+       job ahead of the round.
+     - ``make test-top-start_latency_small_tiles``. The first record of
+       cell 7 must leave at most 4,096 cycles later than alone.
+     - Fixed, tested.
+   * - R24
+     - Cells at 4:2:1:1 start while the sender runs, on tiles of 32, 256,
+       or 48, 20, 100 and 24. On some arrival orders cells are passed over
+       after cell 0's first turn while prep has not taken their tiles, and
+       the first windows hold 1,056 records of a weight-1 cell.
+     - Serious
+     - No backlogged cell is passed over (R18).
+     - ``make test-top-fairness_paced_startup``. Every window at the output
+       must hold every cell's share within 2 %.
+     - Fixed, tested.
 
 2. State for Release 1.0
 ========================
@@ -384,8 +412,9 @@ The table lists every finding.
 A row is fixed and tested when a reading of its covering tests shows that
 they drive the failing case and fail on the fault. R7 meets its interval
 with more multipliers than budgeted. R12 is accepted under the allowances of
-the requirements, and its block rate is not measured. R2, R15 and R18 are
-fixed, but their tests leave out a part of the fix, as the rows state.
+the requirements, and its block rate is not measured. R18 is accepted under
+the requirements. R2 and R15 are fixed, but their tests leave out a part of
+the fix, as the rows state.
 
 No row rests on ``unit:order/run-printed``, the known failure of
 ``dv/known_failures.txt``. ``make test-unit-order`` runs the main stimulus

@@ -350,55 +350,46 @@ four layers gives jobs of 21 vectors.
 2.4 DWRR and Deficit Rules
 --------------------------
 
-Deficit weighted round robin over cells picks whose jobs are issued.
-Ordinary turns pass in cell order, starting after the cell of the last
-ordinary turn. While a backlogged cell is not a candidate, the next turn is
-chosen only once an engine can take a job, so that cell is not passed over
-while the engines are still busy. A cell is a candidate for a turn when it is
-ACTIVE, has input that has not been issued, and one of the following holds:
+Deficit weighted round robin over cells picks whose jobs are issued. Every
+backlogged cell (ACTIVE, with input that has not been issued) takes an
+ordinary turn in cell order, starting after the cell of the last ordinary
+turn. No backlogged cell is passed over, also when prep has not yet made the
+contexts of its turn, because a turn waits for them (see below). The
+weighted shares therefore hold for a cell that prep bounds as for any other,
+and while its turn waits the engines can stand idle.
 
-* its ready contexts and reserved slots hold the deficit that its turn starts
-  with, counted in vectors with no count pending (section 2.2), and its
-  current tile is ready or every engine still has input of its jobs to read,
-* all its unissued vectors present lie in ready contexts and none of its
-  slots is reserved,
-* all four of its slots hold ready tiles with jobs left.
-
-A cell that is not a candidate is passed over and keeps its deficit. The
-first condition is the normal case. The other two keep a cell going when prep
-can add nothing to its turn, either because its input ends inside its ready
-contexts or because its tiles are too small for four slots to hold a grant.
-The ready vectors are registered, which is safe because they grow only outside
-the cell's own turn.
+A cell is starting when it becomes backlogged after an idle spell, that is
+while it was not ACTIVE, or had no unissued input and no job in flight. A
+starting cell whose first turn has not begun 2,560 cycles (``StartWait``)
+after it became backlogged is served ahead of the round once the context of
+its first tile is ready. Such an early turn issues one job of at most 32
+vectors, outside the cell's deficit, and leaves the order of the ordinary
+turns as it was. It bounds the start latency (section 2.9) while other turns
+wait for prep.
 
 The deficit follows the rules below.
 
 * At the start of its turn a cell whose deficit is below 32 adds 32 x weight
   to it, and a cell that still holds 32 or more gets no new grant. A cell
-  whose last turn was cut short by a context in prep gets no grant either. The
-  deficit is then capped at 32 x weight + 31, which only a weight change can
-  exceed. The weight is read from ``cell_cfg_i`` at that moment.
+  whose last turn was cut short gets no grant either. The deficit is then
+  capped at 32 x weight + 31, which only a weight change can exceed. The
+  weight is read from ``cell_cfg_i`` at that moment.
 * The cell is served while it is eligible and its deficit is not zero. Each
   job subtracts its vectors. Because the job size is limited to the deficit,
   a backlogged cell receives exactly 32 x weight vectors per grant.
-* The turn ends when the cell is not eligible or its deficit is zero. When
-  the context of the cell's current tile is not ready, a turn that started on
-  the first condition waits for it if prep has taken the tile, unless an
-  engine has read all the input of its jobs while another cell is a
-  candidate. Prep finishes its tiles in order, so the wait lasts at most
-  about two tiles of prep, and it never leaves an engine without input while
-  another cell could be served. Any other turn ends at its check step, the
-  cell keeps its deficit and the turn counts as cut short. No turn waits for
-  a tile that prep has not taken.
-* A turn cut short is completed by the deficit the cell kept, with no new
-  grant. It resumes ahead of the other cells as soon as the cell's ready
-  contexts hold that deficit or fill all four slots, and such a turn leaves
-  the order of the ordinary turns as it was. Otherwise it is completed at the
-  cell's next ordinary turn.
-* A cell blocked by its own rings, its job FIFO or a partial job that waits
-  for a release also keeps its deficit. Because it gets no new grant while it
-  holds a whole quantum, its deficit stays a multiple of 32 when its jobs
-  were, and its later jobs are not split.
+* When the context of the cell's current tile is not ready, the turn waits
+  for it and loads the job again every three cycles, whether or not prep has
+  taken the tile yet. Prep is asked for the rest of a started grant first, so
+  the wait lasts at most the prep time of the tiles of that grant.
+* A turn that waits for prep while a starting cell is due for its early turn
+  ends at its next check, keeps its deficit and counts as cut short. It
+  resumes ahead of the ordinary turns as soon as the early turn ends, and
+  such a turn leaves the order of the ordinary turns as it was.
+* The turn ends when the cell is not eligible for any other reason or its
+  deficit is zero. A cell blocked by its own rings, its job FIFO or a partial
+  job that waits for a release keeps its deficit. Because it gets no new
+  grant while it holds a whole quantum, its deficit stays a multiple of 32
+  when its jobs were, and its later jobs are not split.
 * A cell that is short only of input has its deficit cleared. This is the
   case when fewer vectors are present than the job size, ``in_stalled_i[c]``
   is low, and the whole job would otherwise be issued (context ready, room in
@@ -423,9 +414,12 @@ zero or below                   the owed count plus 32 x weight, the next
 ==============================  ==========================================
 
 A cell can be served by prep when it has a free slot and vectors present
-beyond its ready and reserved vectors. The rest of a current grant comes
-first: while a cell that can be served owes vectors of its current grant,
-every next grant reads zero. Next grants follow the order of the ordinary
+beyond its ready and reserved vectors. A starting cell that can be served
+and holds no ready or reserved tile comes first: while one exists, the count
+of every other cell reads zero, so prep takes its first tile at the end of
+the tile in progress. The rest of a current grant comes next: while a cell
+that can be served owes vectors of its current grant, every next grant reads
+zero. Next grants follow the order of the ordinary
 turns that will use them. A cell's next grant reads zero while a cell that
 comes before it in the round, counted from the cell after the last ordinary
 turn, can be served and wants vectors. A cell without input beyond its
@@ -579,13 +573,9 @@ Test                                 Traffic
                                      ``unit:sched/run-fairness-mixed``
 ===================================  ==========================================
 
-Every run of ``unit:sched/run-fairness`` gives the same worst window, exactly
-the share of each cell, as listed below. ``unit:sched/run-fairness-mixed``
-misses the limit in its first 12 windows on every seed, with 1,056 vectors of
-cell 3, and holds the shares from there on. Cells 2 and 3 take their second
-grants while prep still works on the first tiles of cells 0 and 1, and the
-first job of cell 3 starts the windows after those grants. It is a listed
-known failure.
+Every run of ``unit:sched/run-fairness`` and
+``unit:sched/run-fairness-mixed`` gives the same worst window, exactly the
+share of each cell, as listed below.
 
 ====  ======  ============  ===========
 Cell  Weight  Worst window  Limit
@@ -615,42 +605,42 @@ and interleave their input beats 4:2:1:1 from the enables on. Each uses the
 rings above, 64-QAM, K 16, Nt 4 and Nr 8 with one beat per vector packet, and
 its own tile sizes, listed in the following table.
 
-=========================================  ===============================  =====
-Test                                       Tiles of cells 0, 1, 2 and 3     Seeds
-=========================================  ===============================  =====
-``make test-top-fairness_paced_tile32``    32, 32, 32, 32                   4
-``make test-top-fairness_paced_tile33``    256, 256, 256, 33                3
-``make test-top-fairness_paced_tile16``    16, 16, 16, 16                   3
-``make test-top-fairness_paced_mixed``     48, 20, 100, 24                  2
-=========================================  ===============================  =====
+=============================================  ===============================  =====
+Test                                           Tiles of cells 0, 1, 2 and 3     Seeds
+=============================================  ===============================  =====
+``make test-top-fairness_paced_tile32``        32, 32, 32, 32                   4
+``make test-top-fairness_paced_tile33``        256, 256, 256, 33                3
+``make test-top-fairness_paced_tile16``        16, 16, 16, 16                   3
+``make test-top-fairness_paced_mixed``         48, 20, 100, 24                  2
+``make test-top-fairness_paced_mixed_prep``    8, 40, 57, 200                   2
+=============================================  ===============================  =====
 
 With tiles of 33, cell 3's turns are issued as jobs of 1 and 31, 2 and 30
 and so on. With tiles of 16, prep takes about 112 cycles per tile and
 supplies about 0.14 vectors per cycle, so it sets the pace of the whole run.
-With the mixed tiles, prep-bound and engine-bound turns alternate. The
+With the mixed tiles, prep-bound and engine-bound turns alternate. With
+tiles of 8, 40, 57 and 200, cell 0 needs seven eighths of prep's time, its
+turns wait for prep and the engines stand idle for about half the run. The
 records leave in the order in which their jobs were issued (section 2.6), so
 the windows at the output follow the issue order. The table gives the worst
 windows, which are the same on every seed.
 
-====  ======  =========  ==============  =========  =========  ===========
-Cell  Weight  Tiles 32   Tiles 256, 33   Tiles 16   Mixed      Limit
-====  ======  =========  ==============  =========  =========  ===========
-0     4       4,096      4,096           4,096      4,096      4,096 +-81
-1     2       2,048      2,048           2,048      2,048      2,048 +-40
-2     1       1,024      1,024           1,024      1,024      1,024 +-20
-3     1       1,024      1,024           1,024      1,024      1,024 +-20
-====  ======  =========  ==============  =========  =========  ===========
+====  ======  ========  =============  ========  ========  ==========  ===========
+Cell  Weight  Tiles 32  Tiles 256, 33  Tiles 16  Mixed     Mixed prep  Limit
+====  ======  ========  =============  ========  ========  ==========  ===========
+0     4       4,096     4,096          4,096     4,096     4,096       4,096 +-81
+1     2       2,048     2,048          2,048     2,048     2,048       2,048 +-40
+2     1       1,024     1,024          1,024     1,024     1,024       1,024 +-20
+3     1       1,024     1,024          1,024     1,024     1,024       1,024 +-20
+====  ======  ========  =============  ========  ========  ==========  ===========
 
-The share limit holds while prep can supply every cell at its share with the
-engines busy, or while prep bounds every cell alike. It does not hold when
-prep bounds one cell and not the others, because a turn never waits for a
-tile that prep has not taken while another cell could be served (section
-2.4). ``make test-top-fairness_paced_mixed_prep`` runs cells 0 to 3 on tiles
-of 8, 40, 57 and 200 vectors on two seeds. Cell 0 would need seven eighths of
-prep's time, and the engines serve cells 1 to 3 beyond their shares instead.
-Its worst windows are 1,344, 3,304, 1,760 and 2,048 records, and it is a
-listed known failure. ``top:prep_bound_cell`` (section 2.10) measures the
-same trade from the other side.
+Because a turn waits for prep, the limit holds also when prep bounds one cell
+and not the others, and the other cells then wait with it.
+``top:prep_bound_cell`` (section 2.10) checks the shares of such a cell
+beside three cells of large tiles. An early turn of a starting cell (section
+2.4) moves that cell's first job ahead of the round, so windows that contain
+it can hold one job more or less of that cell. It is taken only after
+2,560 cycles without a first turn.
 
 The limit holds in builds of one or two engines with rings sized as above.
 With four engines (the 8/16/32/4 corner) the shares are set elsewhere. At
@@ -692,24 +682,35 @@ section (one turn's records) does not keep every turn whole.
 2.9 Start Latency
 -----------------
 
-A cell that becomes eligible waits for at most one turn of every other cell
-and for one engine job slot. A turn issues at most 32 x w + 31 vectors, so
-with E engines at II cycles per vector the wait is bounded by
+A cell that becomes eligible after an idle spell is starting (section 2.4).
+Prep takes its first tile at the end of the tile in progress, after the first
+tiles of any other starting cells that come before it in cell order, so the
+context is ready within N + 1 tiles of prep, which is well under 2,560
+cycles at 128 cycles per tile. If the round has not given the cell its turn
+2,560 cycles after it became eligible, it is served one job ahead of the
+round. Before that job come the rest of the turn in progress, which ends at
+its next check if it waits for prep and otherwise issues at most
+32 x w + 31 vectors, one job of at most 32 vectors for each other starting
+cell that is due first, and one engine job slot. With E engines at II
+cycles per vector the start is therefore bounded by
 
-  L <= (sum over the other cells of (32 w_j + 31) + 32 E) x II / E
+  L <= 2,560 + ((32 w + 31) + 32 (N - 2) + 32 E) x II / E
 
-cycles. With eight cells at weight 1, two engines and II = 8 (64-QAM,
-K = 16), this gives 2,020 cycles, within the 4,096-cycle target. With all
-weights at 4 the bound becomes 4,708 cycles, so the target holds only at
-the reset weights.
+cycles, where w is the largest weight and N the number of cells. With eight
+cells at weight 1, two engines and II = 8 (64-QAM, K = 16), this gives
+3,836 cycles, within the 4,096-cycle target, plus five cycles of turn steps
+for each of those turns. With all weights at 4 the bound becomes 4,220
+cycles, so the target holds only at the reset weights. A cell that the round
+reaches before then waits for its context, which is ready by then.
 
-A turn whose context is not ready ends after its start, load, size and
-check steps (section 2.4), so it adds a few cycles and no prep time to the
-wait. ``make test-unit-sched`` (``sched_start_latency``) measured a worst
-start of 492 cycles over 40 starts with seven backlogged cells, against
-1,010 cycles while turns waited for prep. At the top level,
-``make test-top-start_latency`` measured a worst start of 1,164 cycles at the
-reset register values, 64-QAM and seven backlogged cells.
+``make test-unit-sched`` (``sched_start_latency``) measured a worst start of
+997 cycles over 40 starts with seven backlogged cells. At the top level,
+``make test-top-start_latency`` measured a worst start of 955 cycles at the
+reset register values, 64-QAM and seven backlogged cells of large tiles,
+and ``make test-top-start_latency_small_tiles`` measured a worst start of
+2,361 cycles beyond the 737 cycles of the same 32-vector tile alone, in
+three trials with seven cells on tiles of 1 to 4 vectors, whose turns wait
+for prep. There the early turn starts the cell.
 
 2.10 Engine Occupancy
 ---------------------
@@ -724,19 +725,13 @@ bubble. The grant rule of section 2.4 and the short-job rule of section 2.3
 are there so that a backlogged cell whose tiles are a multiple of 32 vectors,
 and whose rings hold more than its jobs in flight, issues only whole jobs.
 
-A turn whose context is still in prep ends, and the next candidate is served,
-so the engines are not held on that cell's account while another cell has a
-job that can be issued. ``sched_ctx_isolation`` of ``make test-unit-sched``
-(eight cells at weights 1 to 4, one tile size per cell from 1 to 41 vectors,
-engines at 2 cycles per vector, a prep model of about 31 cycles per tile)
-counts the cycles in which an engine of the model holds no job. The count is
-595 of 2 x 30,000 engine cycles with the rules of section 2.4. It was 455
-before a turn had to be covered by its contexts, 1,428 with prep visits of
-weight tiles and 8,346 while turns waited for prep. Prep is the
-bottleneck of that test. A copy of the testbench whose prep model took one
-tile of each cell in turn counted 190, but that order missed the limit of
-section 2.8 in ``sched_dwrr_fairness_tile32`` (worst window 2,400 vectors for
-the weight-4 cell).
+A turn whose context is still in prep waits for it (section 2.4), so the
+engines stand idle while prep is slower than the engines for the cell whose
+turn it is. ``sched_ctx_isolation`` of ``make test-unit-sched`` (eight cells
+at weights 1 to 4, one tile size per cell from 1 to 41 vectors, engines at 2
+cycles per vector, a prep model of about 31 cycles per tile, so prep is the
+bottleneck) counts the cycles in which an engine of the model holds no job.
+The count is 11,178 of 2 x 30,000 engine cycles.
 
 The top-level throughput test counts, per engine and over its measurement
 window, every cycle in which the engine could take a vector and did not.
@@ -857,11 +852,13 @@ The unit testbench models the ingress counters, prep (with the cell order and
 the count report of mzd_prep, driven by ``prep_want_o``), the engines and the
 drain, and checks every job, read request, context word, release and commit
 against its own model of each cell. The assertions
-``a_turn_waits_for_prep_only``, ``a_wait_on_taken_tile`` and
-``a_prep_keeps_deficit`` of mzd_sched_dwrr check the turn end of section 2.4
-in every test, and ``a_cut_turn_no_grant`` and ``a_covered_turn_whole`` check
-that a cut turn gets no new grant and that a turn started on ready contexts
-alone is never cut by a context in prep. ``a_count_for_reserved`` of
+``a_turn_waits_for_prep_only`` and ``a_prep_keeps_deficit`` of
+mzd_sched_dwrr check the turn end of section 2.4 in every test,
+``a_cut_turn_no_grant`` and ``a_covered_turn_whole`` check that a cut turn
+gets no new grant and that a turn started on ready contexts alone is never
+cut by a context in prep, and ``a_early_after_wait``, ``a_early_single_job``
+and ``a_early_no_deficit_left`` check that an early turn goes only to a
+starting cell after its wait and issues one job outside the deficit. ``a_count_for_reserved`` of
 mzd_sched_slots checks that every count report finds its slot reserved and
 without a count. The table lists the results of ``make test-unit-sched`` and,
 for the fairness tests, which run on their own, of
@@ -878,24 +875,25 @@ sched_mod_change                64-beat output ring: 32-vector jobs at 64-QAM, 2
 sched_deficit_keep              cell of weight 2 blocked by its output ring after one 32-vector
                                 job holds deficit 32 for 6,000 cycles while the other cell runs
                                 47 jobs
-sched_order_two_engines         72 jobs of one cell, 48 finished ahead of an older job, releases
+sched_order_two_engines         72 jobs of one cell, 51 finished ahead of an older job, releases
                                 and commits in issue order
 sched_flush                     held 300 cycles by each of prep, jobs and drain alone
 sched_fault_quarantine          no job of the faulted cell after the fault, the others keep running
 sched_flush_reenable_turn       flush in the turn start, cleared in the load cycle, enabled again
                                 with ``cell_clear_o``: no job issued in the next 200 cycles, and
                                 the next tile is dispatched
-sched_start_latency             worst 492 cycles over 40 starts with seven backlogged cells
-sched_ctx_isolation             16,256 context words of 652 jobs matched the cell and tile of
-                                their job, 772 engine cycles without a job in 2 x 30,000
+sched_start_latency             worst 997 cycles over 40 starts with seven backlogged cells
+sched_ctx_isolation             14,533 context words of 584 jobs matched the cell and tile of
+                                their job, 11,178 engine cycles without a job in 2 x 30,000
 sched_dwrr_fairness             worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 256-vector
                                 tiles (section 2.8), 3.99 cycles per vector
 sched_dwrr_fairness_tile32      worst windows 4,096, 2,048, 1,024 and 1,024 vectors with 32-vector
-                                tiles and a slow prep model, 4.00 cycles per vector
+                                tiles and a slow prep model, 4.01 cycles per vector
 sched_dwrr_fairness_tile32_lead the same after a lead phase of cell 0 alone, 4.00 cycles per vector
 sched_dwrr_fairness_arrival/s   worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4
 sched_dwrr_fairness_tile33/s    worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4
 sched_dwrr_fairness_tile16/s    worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4,
-                                7.19 cycles per vector
+                                7.07 cycles per vector
+sched_dwrr_fairness_mixed/s     worst windows 4,096, 2,048, 1,024 and 1,024 vectors on seeds 1 to 4
 =============================== ===================================================================
 
