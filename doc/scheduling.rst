@@ -710,7 +710,7 @@ reset register values, 64-QAM and seven backlogged cells of large tiles,
 and ``make test-top-start_latency_small_tiles`` measured a worst start of
 2,361 cycles beyond the 737 cycles of the same 32-vector tile alone, in
 three trials with seven cells on tiles of 1 to 4 vectors, whose turns wait
-for prep. There the early turn starts the cell.
+for prep.
 
 2.10 Engine Occupancy
 ---------------------
