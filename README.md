@@ -479,8 +479,7 @@ close. The hold slack of each corner covers every endpoint, and the output
 hold columns give the worst hold slack at an output port alone.
 
 The table lists the layout runs of the current RTL and SDC, each printed by
-`syn/pnr_report.py` at the end of the command in its first column. The run of
-mzd_csr predates the last change of its register readies. Run time
+`syn/pnr_report.py` at the end of the command in its first column. Run time
 is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
 resident set of one process of the run, as `/usr/bin/time -v` printed it.
 Simulations, syntheses or other layout runs shared the machine during every
