@@ -17,7 +17,7 @@ TOP_TESTS  ?= smoke_qpsk corner_cases worked_example accuracy_qpsk accuracy_16qa
               weight_change isolation_format isolation_pivot order_256qam flush_credit_hold cover_points \
               prep_bound_cell llr_saturated flush_drain accuracy_16qam_seed2120 accuracy_16qam_seed2126 \
               accuracy_64qam_seed2164 fairness_paced_tile32 fairness_paced_tile33 fairness_paced_tile16 \
-              fairness_paced_mixed fairness_paced_mixed_prep regs_no_comb_path
+              fairness_paced_mixed fairness_paced_mixed_prep fairness_paced_startup regs_no_comb_path
 EXTRA_TESTS := unit:order/run-printed unit:sched/run-fairness unit:sched/run-fairness-mixed \
                unit:ldpc_top/run-regs corner:1_4_4_1 \
                corner:8_16_32_4 corner:8_16_32_4/throughput_k32

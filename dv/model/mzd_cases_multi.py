@@ -32,6 +32,7 @@ SEEDS = {
     "fairness_paced_tile16": 4016,
     "fairness_paced_mixed": 4017,
     "fairness_paced_mixed_prep": 4017,
+    "fairness_paced_startup": 4015,
 }
 
 FLAG_PRIORS = 1
@@ -546,6 +547,7 @@ CASES = {
     "fairness_paced_tile16": fairness_paced_tile16,
     "fairness_paced_mixed": fairness_paced_mixed,
     "fairness_paced_mixed_prep": fairness_paced_mixed,
+    "fairness_paced_startup": fairness_paced,
     "weight_change": fairness,
     "start_latency": start_latency,
     "isolation_format": isolation_format,

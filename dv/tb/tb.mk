@@ -40,7 +40,7 @@ MULTI_TESTS = multi_cell isolation_stall isolation_overrun flush_reenable reconf
               reset_midtraffic throughput_64qam fairness fairness_rate_window start_latency \
               weight_change isolation_format isolation_pivot order_256qam flush_credit_hold \
               prep_bound_cell fairness_paced_tile32 fairness_paced_tile33 fairness_paced_tile16 \
-              fairness_paced_mixed fairness_paced_mixed_prep
+              fairness_paced_mixed fairness_paced_mixed_prep fairness_paced_startup
 
 # A build corner is CELLS_NRMAX_KMAX_ENGINES, such as CORNER=1_4_4_1
 CORNER ?=

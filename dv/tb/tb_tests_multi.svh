@@ -1463,6 +1463,25 @@
   endtask
 
   // ===========================================================================
+  // fairness_paced_startup
+  // ===========================================================================
+
+  // Arrival orders of tiles of 32 with sender gaps of 36 to 40 %, so the first
+  // turns are taken while prep is still short of the cells' next tiles.
+  localparam int PacedSeedsStartup[4] = '{36, 39, 57, 113};
+
+  task automatic test_fairness_paced_startup();
+    phase_t p[4];
+    read_phases();
+    quiet_streams();
+    for (int c = 0; c < 4; c++) p[c] = find_phase(1, 1);
+    foreach (PacedSeedsStartup[i]) begin
+      paced_run(p, PacedTiles, PacedSeedsStartup[i],
+                $sformatf("paced_startup_tile32_seed%0d", PacedSeedsStartup[i]));
+    end
+  endtask
+
+  // ===========================================================================
   // weight_change
   // ===========================================================================
 
@@ -1741,7 +1760,7 @@
   function automatic longint unsigned multi_timeout(input string name);
     case (name)
       "fairness", "fairness_rate_window": return 1_500_000;
-      "fairness_paced_tile32", "fairness_paced_tile33": return 1_000_000;
+      "fairness_paced_tile32", "fairness_paced_tile33", "fairness_paced_startup": return 1_000_000;
       "fairness_paced_tile16": return 1_500_000;
       "fairness_paced_mixed", "fairness_paced_mixed_prep": return 2_000_000;
       "throughput_64qam", "throughput_k32", "start_latency", "isolation_stall": return 600_000;
@@ -1755,7 +1774,8 @@
       "multi_cell", "isolation_stall", "isolation_overrun", "flush_reenable", "reconfig",
       "reset_midtraffic", "throughput_64qam", "throughput_k32", "fairness", "fairness_rate_window",
       "fairness_paced_tile32", "fairness_paced_tile33", "fairness_paced_tile16", "fairness_paced_mixed",
-      "fairness_paced_mixed_prep", "start_latency", "weight_change", "prep_bound_cell":
+      "fairness_paced_mixed_prep", "fairness_paced_startup", "start_latency", "weight_change",
+      "prep_bound_cell":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -1778,6 +1798,7 @@
       "fairness_paced_tile16": test_fairness_paced_tile16();
       "fairness_paced_mixed": test_fairness_paced_mixed(0);
       "fairness_paced_mixed_prep": test_fairness_paced_mixed(1);
+      "fairness_paced_startup": test_fairness_paced_startup();
       "weight_change": test_weight_change();
       "start_latency": test_start_latency();
       "prep_bound_cell": test_prep_bound_cell();
