@@ -396,10 +396,10 @@ The table lists every finding.
        cell 7 must leave at most 4,096 cycles later than alone.
      - Fixed, tested.
    * - R24
-     - Cells at 4:2:1:1 start while the sender runs, on tiles of 32, 256,
-       or 48, 20, 100 and 24. On some arrival orders cells are passed over
-       after cell 0's first turn while prep has not taken their tiles, and
-       the first windows hold 1,056 records of a weight-1 cell.
+     - Cells at 4:2:1:1 start on tiles of 32 while the sender runs. On 14
+       of 200 arrival orders cells are passed over after cell 0's first turn
+       while prep has not taken their tiles, and the first 12 windows hold
+       1,056 records of cell 3.
      - Serious
      - No backlogged cell is passed over (R18).
      - ``make test-top-fairness_paced_startup``. Every window at the output
