@@ -616,9 +616,9 @@ Test                                           Tiles of cells 0, 1, 2 and 3     
 ``make test-top-fairness_paced_startup``       32, 32, 32, 32                   4
 =============================================  ===============================  =====
 
-``fairness_paced_startup`` runs seeds 36, 39, 57 and 113, whose arrival
-orders once let cell 3 take two turns before cell 0 finished its first
-grant. With tiles of 33, cell 3's turns are issued as jobs of 1 and 31, 2 and 30
+``fairness_paced_startup`` runs tiles of 32 on the sender seeds 36, 39, 57
+and 113, whose arrival orders give cell 3 its first vectors while cell 0's
+first grant is still in prep. With tiles of 33, cell 3's turns are issued as jobs of 1 and 31, 2 and 30
 and so on. With tiles of 16, prep takes about 112 cycles per tile and
 supplies about 0.14 vectors per cycle, so it sets the pace of the whole run.
 With the mixed tiles, prep-bound and engine-bound turns alternate. With
