@@ -92,7 +92,7 @@ The block provides the following. Each item names the tests that exercise it.
 - Per-tile Gram matrix, MMSE matrix by LDL solve, and reciprocals by seed table and Newton steps, one tile every 111 cycles at Nr = 16 (`unit:prep`).
 - Index-reversed 8x8 Cholesky with pivot floor and both substitutions, in a hand-written pipeline of eight column stages, a forward substitution stage and an output scaling stage on 45 multipliers, one vector every 8 cycles (`unit:chol`).
 - K-best search over eight level stages with the prior term, and max-log LLRs with clip, prior subtraction, de-permutation and 8-bit saturation (`unit:tree`, `unit:llr`, `top:corner_cases`, `top:llr_saturated`, `top:accuracy_16qam`, `top:accuracy_64qam`, `top:accuracy_qpsk` and the accuracy runs on further seeds).
-- Deficit weighted round robin over 32-vector quanta times a weight of 1 to 4, with tiles and prep requests counted in vectors from each tile's header, turns in round order that wait for their contexts in prep so that a prep-bound cell keeps its share, an early job for a cell that waits 2,560 cycles for its first turn, prep visits in the order of the turns, four context slots per cell, commits in dispatch order and an output drain in commit order, quarantine of faulted cells, and a flush that waits for all work of the cell and never cuts a record (`unit:sched`, `top:fairness`, `top:fairness_paced_tile32`, `top:fairness_paced_tile33`, `top:fairness_paced_tile16`, `top:fairness_paced_mixed`, `top:fairness_paced_mixed_prep`, `top:prep_bound_cell`, `top:start_latency_small_tiles`, `top:flush_reenable`, `top:flush_drain`).
+- Deficit weighted round robin over 32-vector quanta times a weight of 1 to 4, with tiles and prep requests counted in vectors from each tile's header, turns in round order that wait for their contexts in prep so that a prep-bound cell keeps its share, an early job for a cell that waits 2,560 cycles for its first turn, prep visits in the order of the turns, four context slots per cell, commits in dispatch order and an output drain in commit order, quarantine of faulted cells, and a flush that waits for all work of the cell and never cuts a record (`unit:sched`, `top:fairness`, `top:fairness_paced_tile32`, `top:fairness_paced_tile33`, `top:fairness_paced_tile16`, `top:fairness_paced_mixed`, `top:fairness_paced_mixed_prep`, `top:fairness_paced_startup`, `top:prep_bound_cell`, `top:start_latency_small_tiles`, `top:flush_reenable`, `top:flush_drain`).
 - 128-bit AXI4-Stream output with per-cell rings in a 16 KiB buffer and downstream credits, and records that carry the modulation and Nt that produced them (`unit:llr`, `top:isolation_stall`, `top:reconfig`).
 - AXI4-Lite registers with refusals, sticky status, counters and an interrupt, and the C header `sw/include/mzd_regs.h`. The ID register reads 0x4D5A_0100, version 1.0 with MAJOR in bits 15:8 and MINOR in bits 7:0 (`unit:csr`).
 - Build corners: the default 8 cells, NR_MAX 16, K_MAX 16 and 2 engines, and the corners 1/4/4/1 and 8/16/32/4 (cells, NR_MAX, K_MAX, engines), linted by `make lint` and tested by `corner:1_4_4_1` and `corner:8_16_32_4`.
@@ -119,6 +119,7 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Fairness, worst count per cell in an 8,192-record window | weights 4:2:1:1, 64-QAM, K 16, Nr 8, rings of 512, 256, 128 and 128 beats, tiles of 256 | 4,096, 2,048, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 32 | 4,096, 2,048, 1,024, 1,024 records | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 32, cells enabled while input arrives 4:2:1:1 from the enables on, seeds 1 to 4 | 4,096, 2,048, 1,024, 1,024 records on every seed | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile32` |
+| Fairness, worst count per cell in an 8,192-record window | the same with tiles of 32, sender seeds 36, 39, 57 and 113, whose arrival orders start cell 3 during cell 0's first grant | 4,096, 2,048, 1,024, 1,024 records on every seed | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_startup` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 256 on cells 0 to 2 and of 33 on cell 3, seeds 1 to 3 | 4,096, 2,048, 1,024, 1,024 records on every seed | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile33` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 16 on every cell, so prep is the bottleneck, seeds 1 to 3 | 4,096, 2,048, 1,024, 1,024 records on every seed | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_tile16` |
 | Fairness, worst count per cell in an 8,192-record window | the same with tiles of 48, 20, 100 and 24 on cells 0 to 3, seeds 1 and 2 | 4,096, 2,048, 1,024, 1,024 records on both seeds | 4,096 +-81, 2,048 +-40, 1,024 +-20, 1,024 +-20 | `make test-top-fairness_paced_mixed` |
