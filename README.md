@@ -316,7 +316,7 @@ the run that printed it.
 | Unit | Cells | Area (um2) | Worst slack (ps) | Run |
 |---|---|---|---|---|
 | mzd_ingress | 50,305 | 17,745 | 1,193 | `make synth SYNTH_TOP=mzd_ingress` |
-| mzd_sched | 52,935 | 17,876 | 1,105 | `make synth SYNTH_TOP=mzd_sched` |
+| mzd_sched | 51,085 | 17,708 | 1,062 | `make synth SYNTH_TOP=mzd_sched` |
 | mzd_csr | 10,387 | 1,331 | 519 | `make synth SYNTH_TOP=mzd_csr` |
 | mzd_llr | 71,286 | 14,652 | 558 | `make synth SYNTH_TOP=mzd_llr` |
 | mzd_prep | 201,851 | 23,961 | 895 | `make synth SYNTH_TOP=mzd_prep`, earlier RTL |
@@ -484,7 +484,7 @@ The table lists the layout runs of the current RTL and SDC, each printed by
 is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
 resident set of one process of the run, as `/usr/bin/time -v` printed it.
 Simulations, syntheses or other layout runs shared the machine during every
-run, apart from the detailed routing of mzd_sched and mzd_ingress. NUM_CORES
+run, apart from the detailed routing of mzd_sched and mzd_ingress, beside which only small proofs ran. NUM_CORES
 was 2 for the four blocks, mzd_csr and mzd_ldpc_csr, 3 for mzd_ingress and the
 reduced mzd_llr build, and 4 for mzd_sched. The register block of the LDPC
 decoder is laid out from the decoder's file list, which `MZD_FILELIST` gives
@@ -494,7 +494,7 @@ as an absolute path.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `make pnr PNR_TOP=mzd_csr` | 12,007 | 1,450.2 | 264.3 | 15.2 | 803.7 | 16.8 | 102.2 | 37.1 | 0 | 0 | yes | 1,445 s | 4.0 GB |
 | `MZD_FILELIST=$PWD/rtl/mzd_ldpc.f make pnr PNR_TOP=mzd_ldpc_csr` | 1,235 | 171.7 | 1,532.3 | 14.0 | 1,890.6 | 17.3 | 101.5 | 37.5 | 0 | 0 | yes | 221 s | 1.3 GB |
-| `make pnr PNR_TOP=mzd_sched` | 57,476 | 18,482.5 | 675.8 | 13.6 | 1,575.9 | 18.4 | 84.1 | 26.0 | 0 | 0 | yes | 4,966 s | 23.7 GB |
+| `make pnr PNR_TOP=mzd_sched` | 56,375 | 18,362.7 | 666.8 | 29.2 | 1,660.3 | 19.0 | 88.5 | 28.9 | 0 | 0 | yes | 3,132 s and 2,680 s | 23.7 GB |
 | `make pnr PNR_TOP=mzd_ingress` | 49,343 | 17,873.2 | 932.4 | 37.9 | 1,132.6 | 1.4 | 99.1 | 35.6 | 0 | 0 | yes | 5,007 s | 22.5 GB |
 | `make pnr PNR_TOP=mzd_llr_build PNR_PARAMS="NumCells 1 KMax 4 NumEngines 1"` | 30,500 | 9,611.9 | 868.4 | 27.9 | 1,587.0 | 20.5 | 78.3 | 22.9 | 0 | 0 | yes | 3,236 s | 13.5 GB |
 | `make pnr PNR_TOP=mzd_order_rank` | 5,562 | 722.6 | 1,075.3 | 20.1 | 1,661.3 | 16.0 | 97.8 | 36.2 | 0 | 0 | yes | 1,012 s | 2.5 GB |
@@ -523,14 +523,13 @@ four blocks and of mzd_ingress, which read the RTL before the changes to the
 LLR calculation, the drain, the register blocks, the scheduler and the cell
 choice of prep. None of those changes reaches a module of these five runs.
 The layouts of mzd_csr, mzd_ldpc_csr and the reduced mzd_llr build read the
-RTL before the last scheduler changes, which reach none of their modules, and
-mzd_sched read it before a change of comments only.
+RTL before the last scheduler changes, which reach none of their modules.
 
-mzd_sched ran in one call with `NUM_CORES=4`. Its detailed routing had the
-machine to itself and peaked at 23.7 GB, within about 1 GB of the machine's
-memory. Its setup slack at WC fell from 913.9 ps to 675.8 ps with the turn
-and prep rules counted in vectors, the second turn arbiter and the order FIFO
-of the retirement unit, which added about 8,300 cells.
+mzd_sched ran with `NUM_CORES=4` in two calls of the same command. The first
+was stopped by the kernel for lack of memory in detailed routing, and the
+second resumed the flow from global routing, so its run time is given for
+both calls. The detailed routing of the second call had the machine nearly to
+itself and peaked at 23.7 GB, within about 1 GB of the machine's memory.
 
 The following are not laid out:
 
