@@ -484,7 +484,7 @@ The table lists the layout runs of the current RTL and SDC, each printed by
 is the `make pnr` figure of `run_time.txt`, and peak memory is the largest
 resident set of one process of the run, as `/usr/bin/time -v` printed it.
 Simulations, syntheses or other layout runs shared the machine during every
-run, apart from the detailed routing of mzd_sched and mzd_ingress, beside which only small proofs ran. NUM_CORES
+run, apart from the detailed routing of mzd_sched and mzd_ingress. NUM_CORES
 was 2 for the four blocks, mzd_csr and mzd_ldpc_csr, 3 for mzd_ingress and the
 reduced mzd_llr build, and 4 for mzd_sched. The register block of the LDPC
 decoder is laid out from the decoder's file list, which `MZD_FILELIST` gives
@@ -528,8 +528,8 @@ RTL before the last scheduler changes, which reach none of their modules.
 mzd_sched ran with `NUM_CORES=4` in two calls of the same command. The first
 was stopped by the kernel for lack of memory in detailed routing, and the
 second resumed the flow from global routing, so its run time is given for
-both calls. The detailed routing of the second call had the machine nearly to
-itself and peaked at 23.7 GB, within about 1 GB of the machine's memory.
+both calls. The detailed routing of the second call shared the machine only with small proofs and peaked at 23.7 GB,
+within about 1 GB of the machine's memory.
 
 The following are not laid out:
 
