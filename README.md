@@ -947,7 +947,7 @@ yet built or a weakness that a test or a reading found.
 - The LLR unit test takes about 100 seconds per K_MAX build, over the 60-second guide.
 - mzd_chol (372,361 cells, 47,750 um2 in the flat `make synth` part) is about the size of the generated design it replaced (357,156 cells and 46,335 um2, hierarchical). Its schedule functions in `mzd_chol_pkg.sv` give the live range of each record entry by repeating where the column, substitution and output stages read the record. Elaboration checks next to every read and write-back hold the stages to these ranges (section 5.2 of `doc/datapath.rst`), but a read that `record_live` leaves out goes unnoticed while another read of the same entry keeps the range open, and the Verilator simulation builds only warn when a check fails.
 - mzd_chol uses 45 multipliers where the design review budgets about 40. Every column stage owns its lanes, so the stages of the last columns leave most of their phases idle.
-- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 497.4 ps before placement) and by the layouts of single units and blocks. mzd_sched, mzd_ingress and mzd_csr close at full size, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 22.9 and 22.5 GB, so each needs the machine nearly to itself.
+- The default build is not laid out, because at over three million cells it cannot be laid out on a machine of 24 GB, so requirement 4 (closure on ASAP7 at 320 MHz) is shown only by `make synth` in parts (worst slack 497.4 ps before placement) and by the layouts of single units and blocks. mzd_sched, mzd_ingress and mzd_csr close at full size, mzd_llr closes in its reduced build, and mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 close as blocks (see Layout). mzd_prep, mzd_order, mzd_chol and mzd_tree are laid out only as these blocks. The detailed routing of mzd_sched and mzd_ingress peaks at 23.7 and 22.5 GB, so each needs the machine nearly to itself, and a first call of the mzd_sched layout was stopped for lack of memory while small proofs and simulations ran beside it.
 - `make gatesim` runs the short case `smoke_qpsk_short` (28 records). The 110-record case `smoke_qpsk_small` has not run to its end on a netlist with the resets: it matched its first 20 records and was stopped at cycle 1,998, and a whole run would take about three hours at the measured speed. The area-script netlist of the build cannot be compiled by Icarus in this machine's 23 GB. The resets of `mzd_prep_solve`, `mzd_sched_slots` and `mzd_order` guard against a hazard that was found by reading and not seen in a simulation.
 - `dv/tb/tb_cover.sv` samples some cover points through hierarchical references to internal RTL signals, so renaming one of them breaks the testbench build.
 - mzd_chol's column stages and its substitution stage repeat the same operand selection and scale lane pattern. They were not merged.
