@@ -35,11 +35,17 @@ module mzd_progress_sva
     // DWRR turn
     input logic            [           2:0]                turn_state_i,
     input logic            [  CellIdxW-1:0]                turn_cell_i,
+    input logic                                            turn_early_i,
     input logic            [  NumCells-1:0][ DeficitW-1:0] deficit_i,
     input logic            [  NumCells-1:0]                candidate_i,
     input logic                                            load_ready_i,
     input logic            [ VecCountW-1:0]                load_present_i,
-    input logic                                            prep_wait_i
+    input logic                                            prep_wait_i,
+    // jobs ahead of the round and resumed turns
+    input logic                                            early_valid_i,
+    input logic            [  CellIdxW-1:0]                early_pick_i,
+    input logic                                            resume_valid_i,
+    input logic            [  CellIdxW-1:0]                resume_pick_i
 );
 
   localparam int unsigned WaitW = 16;
@@ -52,6 +58,7 @@ module mzd_progress_sva
   localparam logic [2:0] JobSize = 3'd3;
   localparam logic [2:0] JobCheck = 3'd4;
   localparam logic [2:0] JobSelect = 3'd5;
+  localparam int unsigned JobCost = 5;
 
   // ===========================================================================
   // Cell accounting from the ports
@@ -91,6 +98,9 @@ module mzd_progress_sva
   logic [DeficitW-1:0]            turn_deficit;
   logic                           held;
   logic                           reload_q;
+  logic                           resumed_q;
+  logic                           cut_now;
+  logic [NumCells-1:0]            frozen;
   logic [NumCells-1:0]            waiting;
   logic [NumCells-1:0]            served;
   logic [NumCells-1:0][WaitW-1:0] bound;
@@ -102,13 +112,17 @@ module mzd_progress_sva
 
     // No engine can take a job, in the idle state or for the selected job, a
     // job or read handshake is pending, or the turn loads its job again while
-    // it waits for a tile in prep. The formal harness bounds those waits by
-    // the latency of its prep model, and the unit test's prep has none.
+    // it waits for prep. The formal harness bounds those waits by the latency
+    // of its prep model.
     held = ((turn_state_i == TurnIdle || (turn_state_i == JobSelect && turn_active))
             && (job_ready_i & engine_space_i) == '0)
         || (job_valid_i & ~job_ready_i) != '0 || (rd_req_valid_i & ~rd_req_ready_i) != '0
         || (reload_q && (turn_state_i == JobLoad || turn_state_i == JobSize
                          || turn_state_i == JobCheck));
+
+    // a wait for prep that a job ahead of the round cuts
+    cut_now = turn_state_i == JobCheck && turn_active && !turn_early_i && !load_ready_i
+           && load_present_i != '0 && turn_deficit != '0 && early_valid_i;
 
     for (int c = 0; c < NumCells; c++) begin
       logic [RingSizeW-1:0] out_size;
@@ -131,26 +145,46 @@ module mzd_progress_sva
         end
       end
 
-      // the bound of progress_formal.sv with waits for prep held: per other
-      // cell, a kept deficit and a grant of one-vector jobs, each job with the
-      // start and end of a turn cut by prep
+      // jobs of other cells ahead of the round, the checks they cut and the
+      // restart of the cut turns, as in progress_formal.sv
+      frozen[c] = (turn_state_i == TurnIdle && early_valid_i && int'(early_pick_i) != c)
+          || (turn_state_i != TurnIdle && turn_early_i && int'(turn_cell_i) != c)
+          || (cut_now && int'(turn_cell_i) != c)
+          || (turn_state_i == TurnIdle && !early_valid_i && resume_valid_i
+              && int'(resume_pick_i) != c)
+          || (resumed_q && (turn_state_i == TurnStart || turn_state_i == JobLoad
+                            || turn_state_i == JobSize) && int'(turn_cell_i) != c);
+
+      // the bound of progress_formal.sv with waits for prep held, a job of
+      // five cycles: per other cell, the rest of a turn and a grant of
+      // one-vector jobs
       bound[c] = WaitW'(11);
       for (int other = 0; other < NumCells; other++) begin
         if (other != c) begin
-          bound[c] = bound[c] + WaitW'(640 * int'(cell_cfg_i[other].weight) + 640);
+          bound[c] = bound[c] + WaitW'(64 * JobCost * (int'(cell_cfg_i[other].weight) + 1));
         end
       end
     end
   end
 
-  // a check that waits for prep sends the turn back to its load
+  // a check that waits for prep sends the turn back to its load, and a
+  // resumed turn restarts up to its first check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reload_q <= 1'b0;
-    end else if (turn_state_i == JobCheck) begin
-      reload_q <= prep_wait_i && turn_active;
-    end else if (turn_state_i == TurnIdle || turn_state_i == TurnStart) begin
-      reload_q <= 1'b0;
+      reload_q  <= 1'b0;
+      resumed_q <= 1'b0;
+    end else begin
+      if (turn_state_i == JobCheck) begin
+        reload_q <= prep_wait_i && turn_active;
+      end else if (turn_state_i == TurnIdle || turn_state_i == TurnStart) begin
+        reload_q <= 1'b0;
+      end
+
+      if (turn_state_i == TurnIdle) begin
+        resumed_q <= !early_valid_i && resume_valid_i;
+      end else if (turn_state_i == JobCheck) begin
+        resumed_q <= 1'b0;
+      end
     end
   end
 
@@ -161,7 +195,7 @@ module mzd_progress_sva
       for (int c = 0; c < NumCells; c++) begin
         if (!waiting[c] || served[c]) begin
           wait_q[c] <= '0;
-        end else if (!held) begin
+        end else if (!held && !frozen[c]) begin
           wait_q[c] <= wait_q[c] + 1'b1;
         end
       end
@@ -177,8 +211,8 @@ module mzd_progress_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[c] <= bound[c]);
   end
 
-  // a check that finds the context in prep ends the turn, unless the turn
-  // waits for a tile prep has taken, and the cell keeps its deficit
+  // a check that finds the context in prep ends the turn only when a job
+  // ahead of the round is due, and the cell keeps its deficit
   a_prep_ends_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       turn_state_i == JobCheck && !load_ready_i && !prep_wait_i |=> turn_state_i == TurnIdle);
@@ -217,9 +251,14 @@ bind mzd_sched mzd_progress_sva #(
     .out_free_beats_i(out_free_beats_i),
     .turn_state_i    (u_dwrr.turn_state_q),
     .turn_cell_i     (u_dwrr.turn_cell_q),
+    .turn_early_i    (u_dwrr.turn_early_q),
     .deficit_i       (u_dwrr.deficit_q),
     .candidate_i     (u_dwrr.backlogged),
     .load_ready_i    (u_dwrr.load_ready_q),
     .prep_wait_i     (u_dwrr.prep_wait),
-    .load_present_i  (u_dwrr.load_present_q)
+    .load_present_i  (u_dwrr.load_present_q),
+    .early_valid_i   (u_dwrr.early_valid),
+    .early_pick_i    (u_dwrr.early_pick),
+    .resume_valid_i  (u_dwrr.resume_valid),
+    .resume_pick_i   (u_dwrr.resume_pick)
 );

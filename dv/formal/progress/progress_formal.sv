@@ -22,8 +22,8 @@ module progress_formal
     input logic            [  NumCells-1:0][ CtxSlotW-1:0] cur_slot_i,
     input mzd_tile_meta_t  [  NumCells-1:0]                cur_meta_i,
     input logic            [  NumCells-1:0]                jobs_full_i,
+    input logic            [  NumCells-1:0]                jobs_empty_i,
     input logic            [NumEngines-1:0]                engine_space_i,
-    input logic            [NumEngines-1:0]                engine_dry_i,
     input logic            [NumEngines-1:0]                job_ready_i,
     input logic            [NumEngines-1:0]                rd_req_ready_i,
     input logic                                            out_free_valid_i,
@@ -49,16 +49,26 @@ module progress_formal
   localparam int unsigned WaitW = 16;
   localparam int unsigned RecBeatsW = OutAddrW + 1;
 
-  // The prep model finishes a tile of a cell at least every PrepLatency
-  // cycles while the cell has tiles in prep, so a turn that waits for a tile
-  // prep has taken finds it ready within PrepLatency cycles. The wait runs in
-  // loops of three cycles (load, size, check), so it adds at most PrepWait
-  // cycles to a job.
+  // Prep model. A turn that waits for a tile prep has not taken gets it taken
+  // within TakeLatency cycles, and prep finishes the oldest tile of a cell
+  // within PrepLatency cycles, so a turn finds its tile ready at most
+  // ReadyMax cycles after it starts to wait. The wait runs in loops of three
+  // cycles (load, size, check), so it adds at most PrepWait cycles to a job.
   localparam int unsigned PrepLatency = 6;
-  localparam int unsigned PrepLoops = (PrepLatency + 2) / 3;
+  localparam int unsigned TakeLatency = 3;
+  localparam int unsigned ReadyMax = TakeLatency + PrepLatency;
+  localparam int unsigned PrepLoops = (ReadyMax + 2) / 3;
   localparam int unsigned PrepWait = 3 * PrepLoops;
-  localparam int unsigned AgeW = $clog2(PrepLatency + 1);
   localparam int unsigned JobCost = 5 + PrepWait;
+  localparam int unsigned AgeW = $clog2(PrepLatency + 1);
+  localparam int unsigned TakeAgeW = $clog2(TakeLatency + 1);
+  localparam int unsigned ReadyW = $clog2(ReadyMax + 1);
+
+  // small, so that the covers reach a job ahead of the round
+  localparam int unsigned StartWait = 4;
+
+  // the input ring holds at most InDepth vectors of a cell
+  localparam logic [VecCountW-1:0] PresentMax = VecCountW'(InDepth);
 
   // encodings of turn_state_e in mzd_sched_dwrr
   localparam logic [2:0] TurnIdle = 3'd0;
@@ -94,7 +104,8 @@ module progress_formal
   logic        [  NumCells-1:0]                owed;
 
   mzd_sched_dwrr #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .StartWait(StartWait)
   ) u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -108,8 +119,8 @@ module progress_formal
       .cur_slot_i        (cur_slot_i),
       .cur_meta_i        (cur_meta_i),
       .jobs_full_i       (jobs_full_i),
+      .jobs_empty_i      (jobs_empty_i),
       .engine_space_i    (engine_space_i),
-      .engine_dry_i      (engine_dry_i),
       .job_valid_o       (job_valid),
       .job_o             (job),
       .job_ready_i       (job_ready_i),
@@ -134,7 +145,6 @@ module progress_formal
       .vectors_ready_i   (vectors_ready_i),
       .tiles_reserved_i  (reserved),
       .vectors_reserved_i(vectors_reserved_i),
-      .count_pending_i   (owed),
       .prep_want_o       (unused_prep_want)
   );
 
@@ -249,19 +259,75 @@ module progress_formal
   end
 
   // ===========================================================================
+  // Turn state and tiles taken for waiting turns
+  // ===========================================================================
+
+  logic [         2:0]               state;
+  logic [CellIdxW-1:0]               turn_cell;
+  logic                              turn_active;
+  logic                              turn_early;
+  logic                              in_turn;
+  logic [NumCells-1:0]               take_wait;
+  logic [NumCells-1:0][TakeAgeW-1:0] take_age_q;
+  logic [NumCells-1:0][  ReadyW-1:0] ready_in;
+
+  assign state       = u_dut.turn_state_q;
+  assign turn_cell   = u_dut.turn_cell_q;
+  assign turn_active = cell_state_i[turn_cell] == CellActive;
+  assign turn_early  = u_dut.turn_early_q;
+  assign in_turn     = state != TurnIdle;
+
+  // A cell whose ordinary or resumed turn waits for its current tile, or whose
+  // turn was cut by a job ahead of the round, with no tile in prep. Prep must
+  // take a tile of such a cell within TakeLatency cycles.
+  always_comb begin
+    for (int c = 0; c < NumCells; c++) begin
+      take_wait[c] = cell_state_i[c] == CellActive && !cur_ready[c] && reserved[c] == '0
+                  && u_dut.present[c] != '0 && u_dut.deficit_q[c] != '0
+                  && ((in_turn && !turn_early && int'(turn_cell) == c) || u_dut.cut_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_age_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        if (take_wait[c] && take_age_q[c] < TakeAgeW'(TakeLatency - 1)) begin
+          take_age_q[c] <= take_age_q[c] + 1'b1;
+        end else begin
+          take_age_q[c] <= '0;
+        end
+      end
+    end
+  end
+
+  // cycles until the current tile of each cell is ready, at most
+  always_comb begin
+    for (int c = 0; c < NumCells; c++) begin
+      if (cur_ready[c]) begin
+        ready_in[c] = '0;
+      end else if (reserved[c] != '0) begin
+        ready_in[c] = ReadyW'(PrepLatency) - ReadyW'(age[c]);
+      end else if (take_wait[c]) begin
+        ready_in[c] = ReadyW'(ReadyMax) - ReadyW'(take_age_q[c]);
+      end else begin
+        ready_in[c] = ReadyW'(ReadyMax);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Eligible cells and wait counters
   // ===========================================================================
 
-  logic [         2:0]            state;
-  logic [CellIdxW-1:0]            turn_cell;
-  logic                           turn_active;
-  logic                           prep_miss;
-  logic                           prep_cut;
+  logic                           held;
+  logic                           cut_now;
+  logic                           resumed_q;
+  logic [NumCells-1:0]            frozen;
   logic [NumCells-1:0]            waiting;
   logic [NumCells-1:0]            served;
-  logic                           held;
   logic [NumCells-1:0][WaitW-1:0] room_needed;
-  logic [NumCells-1:0][WaitW-1:0] grant_most;
   logic [NumCells-1:0][WaitW-1:0] bound;
 
   // scale x 32 x (weight + 1), as a table, which the solvers handle better
@@ -275,41 +341,20 @@ module progress_formal
     endcase
   endfunction
 
-  // The bound of cell c is 128 x JobCost x (sum over the other cells j of
-  // w_j + 1) + 11, that is 1,408 x (sum of w_j + 1) + 11 with PrepLatency 6.
-  // A job takes five counted cycles and at most one wait for a tile in prep,
-  // which the prep model keeps within PrepWait cycles. A turn cut short by a
-  // context in prep keeps its deficit and resumes ahead of the round, so while
-  // c waits a cell j can issue the deficit it kept from an earlier turn and
-  // then the grant of its own turn, up to 2 x (32 w_j + 31) vectors. Each of
-  // those can also bring the start and end of another cut turn, JobCost more,
-  // and at most three turns of j end without a job, so j costs at most
-  // 4 x JobCost x (32 w_j + 32). The eleven cycles are those of c itself: a
-  // turn of its own that does not issue, or that loads its job once more after
-  // a wait, and its own issue.
-  always_comb begin
-    for (int c = 0; c < NumCells; c++) begin
-      grant_most[c] = quanta(weight_q[c], 1) - 1'b1;
-    end
-    for (int c = 0; c < NumCells; c++) begin
-      bound[c] = WaitW'(11);
-      for (int other = 0; other < NumCells; other++) begin
-        if (other != c) begin
-          bound[c] = bound[c] + quanta(weight_q[other], 4 * JobCost);
-        end
-      end
+  // A wait for prep that a job ahead of the round cuts ends the turn, and the
+  // turn resumes after that job with its deficit.
+  assign cut_now = state == JobCheck && turn_active && !turn_early && !u_dut.load_ready_q
+                && !u_dut.present_zero_q && u_dut.load_deficit_q != '0 && u_dut.early_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resumed_q <= 1'b0;
+    end else if (state == TurnIdle) begin
+      resumed_q <= !u_dut.early_valid && u_dut.resume_valid;
+    end else if (state == JobCheck) begin
+      resumed_q <= 1'b0;
     end
   end
-
-  assign state = u_dut.turn_state_q;
-  assign turn_cell = u_dut.turn_cell_q;
-  assign turn_active = cell_state_i[turn_cell] == CellActive;
-
-  // a check that finds the context of the turn's job still in prep keeps the
-  // deficit, and it ends the turn unless the turn waits for that tile
-  assign prep_miss = state == JobCheck && turn_active && !u_dut.load_ready_q
-                  && u_dut.load_present_q != '0;
-  assign prep_cut = prep_miss && !u_dut.prep_wait;
 
   always_comb begin
     // Only the engines hold the count: no engine can take a job, in the idle
@@ -319,15 +364,26 @@ module progress_formal
         || (job_valid & ~job_ready_i) != '0 || (rd_req_valid & ~rd_req_ready_i) != '0;
 
     for (int c = 0; c < NumCells; c++) begin
+      // Jobs ahead of the round are not counted for the other cells: the
+      // choice and the turn of such a job, the check that a due job cuts,
+      // and the restart of the cut turn up to its next check. Each cell has
+      // at most one such job per idle spell, after StartWait cycles.
+      frozen[c] = (state == TurnIdle && u_dut.early_valid && int'(u_dut.early_pick) != c)
+          || (in_turn && turn_early && int'(turn_cell) != c)
+          || (cut_now && int'(turn_cell) != c)
+          || (state == TurnIdle && !u_dut.early_valid && u_dut.resume_valid
+              && int'(u_dut.resume_pick) != c)
+          || (resumed_q && (state == TurnStart || state == JobLoad || state == JobSize)
+              && int'(turn_cell) != c);
+
       room_needed[c] = (out_size_q[c] < RingSizeW'(QuantumVectors * RecBeatsMax))
                      ? WaitW'(out_size_q[c]) : WaitW'(QuantumVectors * RecBeatsMax);
-      // a cell whose turn its contexts do not yet hold waits for prep, as a
-      // cell whose current context is in prep does
+      // a cell that can issue a whole job from a ready context
       waiting[c] = cell_state_i[c] == CellActive && cur_ready[c] && !jobs_full_i[c]
                 && vec_count_i[c] - dispatched_q[c] >= VecCountW'(QuantumVectors)
                 && out_used_q[c] <= out_size_q[c]
                 && WaitW'(out_size_q[c] - out_used_q[c]) >= room_needed[c]
-                && u_dut.candidate[c];
+                && u_dut.backlogged[c];
       served[c] = 1'b0;
       for (int e = 0; e < NumEngines; e++) begin
         if (job_valid[e] && job_ready_i[e] && job[e].cell_id == CellW'(c)) begin
@@ -337,37 +393,58 @@ module progress_formal
     end
   end
 
-  logic [NumCells-1:0][   WaitW-1:0] wait_q;
-  logic [NumCells-1:0][NumCells-1:0] passed_q;
-  logic [NumCells-1:0][NumCells-1:0] prep_ended_q;
-  logic [NumCells-1:0]               prep_end;
-
+  // The bound of cell c is 11 + 64 x JobCost x (sum over the other cells j of
+  // w_j + 1), that is 896 x (sum of w_j + 1) + 11 with TakeLatency 3 and
+  // PrepLatency 6. A vector of j costs at most one job of JobCost cycles, five
+  // counted cycles and one wait for prep. While c waits, j can finish the
+  // turn it is in or resume a turn that a job ahead of the round cut, then
+  // take its next turn if the round reaches it before c, each of up to
+  // 32 w_j + 31 vectors. The eleven cycles are those of c itself, a turn of
+  // its own that does not issue and its own issue.
   always_comb begin
-    prep_end = '0;
-    if (prep_cut) begin
-      prep_end[turn_cell] = 1'b1;
+    for (int c = 0; c < NumCells; c++) begin
+      bound[c] = WaitW'(11);
+      for (int other = 0; other < NumCells; other++) begin
+        if (other != c) begin
+          bound[c] = bound[c] + quanta(weight_q[other], 2 * JobCost);
+        end
+      end
     end
   end
 
-  // passed_q marks the cells served while the cell waits, prep_ended_q the
-  // cells whose turn ended meanwhile on a context still in prep
+  logic [NumCells-1:0][   WaitW-1:0] wait_q;
+  logic [NumCells-1:0][NumCells-1:0] passed_q;
+  logic [NumCells-1:0][NumCells-1:0] untaken_q;
+  logic [NumCells-1:0]               early_seen_q;
+  logic                              turn_untaken_q;
+
+  // passed_q marks the cells served while the cell waits, untaken_q the cells
+  // served after a wait for a tile prep had not taken, early_seen_q a job ahead
+  // of the round meanwhile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q       <= '0;
       passed_q     <= '0;
-      prep_ended_q <= '0;
+      untaken_q    <= '0;
+      early_seen_q <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         if (!waiting[c] || served[c]) begin
           wait_q[c]       <= '0;
           passed_q[c]     <= '0;
-          prep_ended_q[c] <= '0;
+          untaken_q[c]    <= '0;
+          early_seen_q[c] <= 1'b0;
         end else begin
-          if (!held) begin
+          if (!held && !frozen[c]) begin
             wait_q[c] <= wait_q[c] + 1'b1;
           end
-          passed_q[c]     <= passed_q[c] | served;
-          prep_ended_q[c] <= prep_ended_q[c] | prep_end;
+          passed_q[c] <= passed_q[c] | served;
+          if (u_dut.commit && turn_untaken_q) begin
+            untaken_q[c][turn_cell] <= 1'b1;
+          end
+          if (u_dut.commit && turn_early) begin
+            early_seen_q[c] <= 1'b1;
+          end
         end
       end
     end
@@ -396,6 +473,12 @@ module progress_formal
         assume (cell_state_i[c] != CellActive);
       end
 
+      // the ingress counts each arriving vector, at most one a cycle
+      if (cell_state_i[c] == CellActive) begin
+        assume (vec_count_i[c] - u_dut.vec_count_q[c] <= VecCountW'(1));
+      end
+      assume (u_dut.present[c] <= PresentMax);
+
       // the current tile holds the next vector
       assume (cur_meta_i[c].hdr.count <= TileVecW'(TileVecMax));
       assume (cur_meta_i[c].hdr.count > u_dut.next_index_q[c]);
@@ -413,6 +496,13 @@ module progress_formal
       end
       if (due[c]) begin
         assume (done[c]);
+      end
+
+      // Prep takes a tile of a waiting turn's cell within TakeLatency cycles,
+      // as mzd_prep does when that cell is the only one that asks for vectors
+      // or the first in its visit order.
+      if (take_wait[c] && take_age_q[c] == TakeAgeW'(TakeLatency - 1)) begin
+        assume (take[c]);
       end
     end
     if (slot_take_valid_i) begin
@@ -439,79 +529,54 @@ module progress_formal
 
   // Upper bound on the counted cycles before the cell's job handshake, while
   // the cell stays eligible. The proof shows that it falls by at least one in
-  // every counted cycle.
+  // every counted cycle and never rises.
   //
   // Every other cell j holds a budget for the vectors it can still issue
-  // before the cell: the deficit it kept from a turn cut by prep, and the
-  // grant of its turn if the round reaches it first, that is if it lies
-  // after the round pointer and before the cell. A vector costs 2 x JobCost
-  // and each of those turns JobCost more. The cell whose turn runs holds the
-  // rest of that turn instead, and JobCost for each vector of its deficit
-  // and for its next turn once the turn cannot end without a job.
+  // before the cell: the rest of its turn, or the deficit of a turn cut by a
+  // job ahead of the round, and the grant of its next turn if the round
+  // reaches it first, that is if it lies after the round pointer and before
+  // the cell. A vector costs JobCost, and a wait adds the loops of three
+  // cycles until prep's tile is ready.
   logic [NumCells-1:0][   WaitW-1:0] remain;
   logic [NumCells-1:0]               load_good;
   logic [NumCells-1:0]               size_good;
   logic [   WaitW-1:0]               turn_rest;
-  logic [   WaitW-1:0]               turn_budget;
   logic [CellIdxW-1:0]               round_cell;
   logic [NumCells-1:0][CellIdxW-1:0] place;
   logic [NumCells-1:0][   WaitW-1:0] budget;
   logic [NumCells-1:0][   WaitW-1:0] grant_budget;
-  logic                              in_turn;
-  logic                              chain_q;
+  logic                              load_wait;
+  logic                              size_wait;
+  logic                              check_wait;
 
-  // cycles that loops of three add until prep's tile has been ready for one
-  function automatic logic [WaitW-1:0] prep_loops(input logic [AgeW:0] ready_in);
+  // cycles that loops of three add until a tile ready in ready_in cycles,
+  // counted from skip cycles ahead, has been seen by a load
+  function automatic logic [WaitW-1:0] prep_loops(input logic [ReadyW-1:0] ready_cycles,
+                                                  input int unsigned skip);
     logic [WaitW-1:0] sum;
     sum = '0;
     for (int loop = 0; loop < PrepLoops; loop++) begin
-      if (ready_in > (AgeW + 1)'(3 * loop)) begin
+      if (int'(ready_cycles) > 3 * loop + int'(skip)) begin
         sum = sum + WaitW'(3);
       end
     end
     return sum;
   endfunction
 
-  // A turn whose check can find no context in prep ends only after a job,
-  // and so does a resumed turn, whose first context is ready. chain_q marks
-  // a turn that may leave a deficit for a turn after it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_q <= 1'b0;
-    end else if (state == TurnIdle && u_dut.turn_go) begin
-      chain_q <= !u_dut.resume_turn;
-    end else if (u_dut.commit) begin
-      chain_q <= 1'b1;
-    end
-  end
-
   assign round_cell = u_dut.round_cell_q;
-  assign in_turn    = state != TurnIdle;
 
   always_comb begin
-    logic [   AgeW:0] ready_in;
-    logic [   AgeW:0] less_one;
-    logic [   AgeW:0] less_two;
-    logic             load_wait;
-    logic             size_wait;
-    logic             check_wait;
-    logic [WaitW-1:0] turn_deficit;
-    logic [WaitW-1:0] turn_cost;
-    logic [WaitW-1:0] extra;
+    logic [ WaitW-1:0] turn_cost;
+    logic [ WaitW-1:0] start_cost;
+    logic [ReadyW-1:0] turn_ready_in;
 
-    // cycles until prep's tile of the turn's cell is ready
-    ready_in = '0;
-    if (!cur_ready[turn_cell] && reserved[turn_cell] != '0) begin
-      ready_in = (AgeW + 1)'(PrepLatency) - (AgeW + 1)'(age[turn_cell]);
-    end
-    less_one = (ready_in > 1) ? ready_in - 1'b1 : '0;
-    less_two = (ready_in > 2) ? ready_in - 2'd2 : '0;
-
-    // a sample that finds the tile in prep, now or in the load before
-    load_wait = u_dut.turn_held_q && turn_active && !cur_ready[turn_cell]
-             && reserved[turn_cell] != '0;
-    size_wait = u_dut.turn_held_q && turn_active && !u_dut.load_ready_q && u_dut.load_reserved_q;
-    check_wait = size_wait;
+    // a load, size or check that finds the tile in prep and will wait
+    load_wait = !turn_early && !cur_ready[turn_cell] && u_dut.deficit_q[turn_cell] != '0
+             && u_dut.present[turn_cell] != '0;
+    size_wait = !turn_early && !u_dut.load_ready_q && u_dut.load_present_q != '0
+             && u_dut.load_deficit_q != '0;
+    check_wait = !turn_early && !u_dut.load_ready_q && !u_dut.present_zero_q
+              && u_dut.load_deficit_q != '0;
 
     // place of each cell in the round, counted from the cell after the
     // round pointer
@@ -523,50 +588,34 @@ module progress_formal
       end
     end
 
-    // the turn in progress
-    turn_deficit = WaitW'(u_dut.deficit_q[turn_cell]);
-    if (state == TurnStart) begin
-      turn_deficit = WaitW'(u_dut.start_deficit[turn_cell]);
-    end
-    turn_cost = WaitW'(JobCost) * turn_deficit;
-    extra = '0;
+    // the rest of the turn in progress, up to the check that ends it
+    turn_ready_in = ready_in[turn_cell];
+    turn_cost = WaitW'(JobCost) * WaitW'(u_dut.deficit_q[turn_cell]);
+    start_cost = WaitW'(JobCost) * WaitW'(u_dut.start_deficit[turn_cell]);
     unique case (state)
-      TurnStart: turn_rest = turn_cost + WaitW'(JobCost);
-      JobLoad: begin
-        if (load_wait) begin
-          extra = prep_loops(ready_in);
-        end
-        turn_rest = extra + turn_cost + 4;
-      end
-      JobSize: begin
-        if (size_wait) begin
-          extra = prep_loops(less_two) + 3;
-        end
-        turn_rest = extra + turn_cost + 3;
-      end
-      JobCheck: begin
-        if (check_wait) begin
-          extra = prep_loops(less_one) + 3;
-        end
-        turn_rest = extra + turn_cost + 2;
-      end
-      JobSelect: turn_rest = turn_cost + 1;
-      default:   turn_rest = turn_cost + WaitW'(JobCost);
+      TurnStart: turn_rest = prep_loops(turn_ready_in, 0) + start_cost + 4;
+      JobLoad:   turn_rest = (load_wait ? prep_loops(turn_ready_in, 0) : '0) + turn_cost + 3;
+      JobSize:   turn_rest = (size_wait ? prep_loops(turn_ready_in, 2) + 3 : '0) + turn_cost + 2;
+      JobCheck:  turn_rest = (check_wait ? prep_loops(turn_ready_in, 1) + 3 : '0) + turn_cost + 1;
+      JobSelect: turn_rest = turn_cost;
+      default:   turn_rest = turn_cost + WaitW'(JobCost - 1);
     endcase
-    turn_budget = turn_rest + turn_cost + (chain_q ? WaitW'(JobCost) : '0);
+    // a turn of a cell that leaves ACTIVE ends, and a job ahead of the round
+    // is not counted
+    if (turn_early || (!turn_active && state != JobIssue)) begin
+      turn_rest = '0;
+    end
 
-    // budget of each cell without the grant of a turn the round gives it
     for (int c = 0; c < NumCells; c++) begin
-      logic [WaitW-1:0] kept;
-      logic [WaitW-1:0] kept_cost;
-      kept = (u_dut.cut_q[c] && u_dut.deficit_q[c] != '0) ? WaitW'(u_dut.deficit_q[c]) : '0;
       if (in_turn && int'(turn_cell) == c) begin
-        budget[c] = turn_budget;
+        budget[c] = turn_rest;
+      end else if (cell_state_i[c] == CellActive && u_dut.cut_q[c] && u_dut.deficit_q[c] != '0)
+      begin
+        budget[c] = prep_loops(ready_in[c], 0) + WaitW'(JobCost) * WaitW'(u_dut.deficit_q[c]) + 4;
       end else begin
-        kept_cost = WaitW'(JobCost) * kept;
-        budget[c] = kept_cost + kept_cost + ((kept != '0) ? WaitW'(JobCost) : '0);
+        budget[c] = '0;
       end
-      grant_budget[c] = quanta(weight_q[c], 2 * JobCost);
+      grant_budget[c] = quanta(weight_q[c], JobCost);
     end
 
     for (int c = 0; c < NumCells; c++) begin
@@ -588,61 +637,94 @@ module progress_formal
         end
       end
 
-      if (!in_turn) begin
-        remain[c] = others + 6;
-      end else if (int'(turn_cell) == c) begin
+      if (in_turn && int'(turn_cell) == c) begin
         unique case (state)
           TurnStart: remain[c] = 5;
           JobLoad:   remain[c] = load_good[c] ? 4 : others + 9;
-          JobSize:   remain[c] = size_wait ? others + 11 : size_good[c] ? 3 : others + 8;
+          JobSize:   remain[c] = size_good[c] ? 3 : size_wait ? others + 11 : others + 8;
           JobCheck:  remain[c] = check_wait ? others + 10 : u_dut.eligible ? 2 : others + 7;
           JobSelect: remain[c] = 1;
           default:   remain[c] = u_dut.job_pend_q ? 0 : others + 10;
         endcase
       end else begin
-        remain[c] = others + 5;
+        remain[c] = others + 6;
       end
     end
   end
 
+  // turn_untaken_q marks a turn that has waited for a tile prep had not
+  // taken, turn_resumed_q a turn that resumes after a cut
+  logic turn_resumed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_untaken_q <= 1'b0;
+      turn_resumed_q <= 1'b0;
+    end else if (state == TurnIdle) begin
+      turn_untaken_q <= 1'b0;
+      turn_resumed_q <= !u_dut.early_valid && u_dut.resume_valid;
+    end else if (take_wait[turn_cell] && !turn_early) begin
+      turn_untaken_q <= 1'b1;
+    end
+  end
+
   // ===========================================================================
-  // Turns that end on a context in prep
+  // Checks that find the context in prep
   // ===========================================================================
 
   logic                miss_q;
-  logic                miss_keep_q;
+  logic                miss_wait_q;
+  logic                miss_early_q;
   logic [CellIdxW-1:0] miss_cell_q;
   logic [         7:0] miss_deficit_q;
-  logic [NumCells-1:0] kept_q;
-  logic                prep_waited_q;
 
-  // kept_q marks a cell whose last turn ended on a context in prep with a
-  // deficit kept, until its next dispatch, prep_waited_q a turn that has
-  // waited for a tile prep had taken
+  // miss_q marks a check of an ACTIVE cell that found the context of its job
+  // in prep with input present, miss_wait_q one that will wait unless a job
+  // ahead of the round is due, which miss_early_q marks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_q         <= 1'b0;
-      miss_keep_q    <= 1'b0;
+      miss_wait_q    <= 1'b0;
+      miss_early_q   <= 1'b0;
       miss_cell_q    <= '0;
       miss_deficit_q <= '0;
-      kept_q         <= '0;
-      prep_waited_q  <= 1'b0;
     end else begin
-      miss_q <= state == JobCheck && !u_dut.load_ready_q && !(u_dut.prep_wait && turn_active);
-      miss_keep_q <= prep_miss;
+      miss_q <= state == JobCheck && turn_active && !u_dut.load_ready_q && !u_dut.present_zero_q;
+      miss_wait_q <= state == JobCheck && turn_active && check_wait;
+      miss_early_q <= u_dut.early_valid;
       miss_cell_q <= turn_cell;
       miss_deficit_q <= u_dut.deficit_q[turn_cell];
+    end
+  end
+
+  // ===========================================================================
+  // Jobs ahead of the round
+  // ===========================================================================
+
+  // turned_q marks a cell that has had a turn since its last idle spell, and
+  // backlog_q counts the cycles it has been backlogged since, up to StartWait
+  localparam int unsigned BacklogW = $clog2(StartWait + 1);
+
+  logic [NumCells-1:0]               turned_q;
+  logic [NumCells-1:0][BacklogW-1:0] backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turned_q  <= '0;
+      backlog_q <= '0;
+    end else begin
       for (int c = 0; c < NumCells; c++) begin
-        if (cell_reset_i[c] || (u_dut.commit && int'(turn_cell) == c)) begin
-          kept_q[c] <= 1'b0;
-        end else if (prep_end[c] && u_dut.deficit_q[c] != '0) begin
-          kept_q[c] <= 1'b1;
+        if (cell_state_i[c] != CellActive || (u_dut.present[c] == '0 && jobs_empty_i[c])) begin
+          turned_q[c] <= 1'b0;
+        end else if (state == TurnStart && int'(turn_cell) == c) begin
+          turned_q[c] <= 1'b1;
         end
-      end
-      if (state == TurnStart) begin
-        prep_waited_q <= 1'b0;
-      end else if (prep_miss && u_dut.prep_wait) begin
-        prep_waited_q <= 1'b1;
+
+        if (turned_q[c] || !u_dut.backlogged[c]) begin
+          backlog_q[c] <= '0;
+        end else if (backlog_q[c] != BacklogW'(StartWait)) begin
+          backlog_q[c] <= backlog_q[c] + 1'b1;
+        end
       end
     end
   end
@@ -673,6 +755,8 @@ module progress_formal
         a_deficit_cap : assert (u_dut.deficit_q[c] <= 8'(32 * int'(weight_q[c]) + 31));
         a_slot_model : assert (4'(ready_q[c]) + 4'(reserved[c]) <= 4'(CtxSlots));
         a_age_model : assert (age[c] < AgeW'(PrepLatency));
+        a_take_age : assert (take_age_q[c] < TakeAgeW'(TakeLatency));
+        a_backlog_age : assert (backlog_q[c] == u_dut.age_q[c]);
         if (owed[c]) begin
           a_owed_reserved : assert (reserved[c] != '0);
         end
@@ -690,18 +774,10 @@ module progress_formal
       assert (mask == mask_after || (int'(round_cell) == NumCells - 1 && mask == '1));
       a_pend_in_issue : assert ((state == JobIssue) == (u_dut.job_pend_q || u_dut.rd_pend_q));
 
-      // A check that finds the context in prep ends the turn, unless the turn
-      // started with its deficit held and waits for a tile prep has taken,
-      // and the cell keeps its deficit either way.
-      if (miss_q) begin
-        a_prep_ends_turn : assert (state == TurnIdle);
-      end
-      if (miss_keep_q) begin
-        a_prep_keeps_deficit : assert (u_dut.deficit_q[miss_cell_q] == miss_deficit_q);
-      end
       if (state == JobSize || state == JobCheck || state == JobSelect) begin
-        if (cell_state_i[turn_cell] == CellActive) begin
+        if (turn_active) begin
           a_load_deficit : assert (u_dut.load_deficit_q == u_dut.deficit_q[turn_cell]);
+          a_load_present : assert (u_dut.load_present_q <= u_dut.present[turn_cell]);
           if (u_dut.load_ready_q) begin
             a_loaded_ready : assert (cur_ready[turn_cell]);
           end
@@ -721,35 +797,41 @@ module progress_formal
       if (state == JobSelect) begin
         a_job_vectors : assert (job[0].vectors == u_dut.size_q);
       end
-
-      // a resumed turn starts on a ready context, so until its first job its
-      // loads find the context ready
-      if (state == JobIssue) begin
-        a_issue_after_job : assert (chain_q);
-      end
       if (state != TurnIdle && state != TurnStart) begin
         a_turn_not_cut : assert (!u_dut.cut_q[turn_cell]);
       end
-      if (!chain_q && turn_active) begin
-        if (state == TurnStart || state == JobLoad) begin
-          a_resumed_ready : assert (cur_ready[turn_cell]);
-        end
-        if (state == JobSize || state == JobCheck || state == JobSelect) begin
-          a_resumed_loaded : assert (u_dut.load_ready_q);
-        end
+
+      // a job ahead of the round is a single job from a ready context
+      if (turn_early && turn_active && (state == TurnStart || state == JobLoad)) begin
+        a_early_ready : assert (cur_ready[turn_cell]);
+      end
+      if (turn_early && turn_active && (state == JobSize || state == JobCheck)) begin
+        a_early_loaded : assert (u_dut.load_ready_q);
+      end
+      if (turn_early && state == JobIssue) begin
+        a_early_spent : assert (u_dut.deficit_q[turn_cell] == '0);
       end
 
-      // a wait for prep samples the tile at least a cycle after the load
-      // that found it in prep
-      if (turn_active && u_dut.turn_held_q && !u_dut.load_ready_q && u_dut.load_reserved_q
-          && !cur_ready[turn_cell]) begin
-        if (state == JobSize) begin
-          a_wait_age_size : assert (reserved[turn_cell] != '0 && age[turn_cell] >= AgeW'(1));
-        end
-        if (state == JobCheck) begin
-          a_wait_age_check : assert (reserved[turn_cell] != '0 && age[turn_cell] >= AgeW'(2));
-        end
+      // A check that finds the context in prep keeps the deficit. The turn
+      // waits for the tile unless a job ahead of the round is due, which
+      // cuts the turn.
+      if (miss_q) begin
+        a_prep_keeps_deficit : assert (u_dut.deficit_q[miss_cell_q] == miss_deficit_q);
       end
+      if (miss_wait_q && !miss_early_q) begin
+        a_prep_waits : assert (state == JobLoad);
+      end
+      if (miss_wait_q && miss_early_q) begin
+        a_prep_cut : assert (state == TurnIdle && u_dut.cut_q[miss_cell_q]);
+      end
+
+      // one job ahead of the round per idle spell, after StartWait cycles
+      // backlogged without a turn
+      if (state == TurnIdle && u_dut.early_valid) begin
+        a_early_once : assert (!turned_q[u_dut.early_pick]);
+        a_early_waited : assert (backlog_q[u_dut.early_pick] == BacklogW'(StartWait));
+      end
+      a_turned_fresh : assert ((~turned_q) == u_dut.fresh_q);
     end
   end
 
@@ -762,12 +844,11 @@ module progress_formal
       c_long_wait_served :
       cover (served[0] && wait_q[0] >= WaitW'(40)
                                   && passed_q[0] == {{(NumCells - 1) {1'b1}}, 1'b0});
-      c_prep_turn_ended :
-      cover (served[0] && wait_q[0] >= WaitW'(20) && prep_ended_q[0] != '0
-                                  && passed_q[0] == {{(NumCells - 1) {1'b1}}, 1'b0});
-      c_kept_deficit_served : cover (u_dut.commit && kept_q[turn_cell]);
-      c_prep_wait_served : cover (u_dut.commit && prep_waited_q);
-      c_resumed_turn : cover (u_dut.turn_go && u_dut.resume_turn);
+      c_untaken_wait_served : cover (served[0] && wait_q[0] >= WaitW'(20) && untaken_q[0] != '0);
+      c_early_job : cover (u_dut.commit && turn_early);
+      c_early_cut : cover (cut_now);
+      c_resumed_served : cover (u_dut.commit && turn_resumed_q);
+      c_early_passed : cover (served[0] && early_seen_q[0] && wait_q[0] >= WaitW'(10));
     end
   end
 
