@@ -149,9 +149,12 @@ llr      rings of 3 to 8 beats at beats 0 and 8, fixed, a job of one or two
          ``DCREDIT`` loaded only between a reset or flush and the cell's next
          commit, no credit message that would saturate the sink's count
 dwrr     weights of 1 to 4 and output rings of 3 to 1,024 beats stay fixed,
-         a cell is reset only while it is not ACTIVE, the current tile's
-         count is above the cell's next vector index, the drain frees only
-         reserved output beats
+         a cell is reset only while it is not ACTIVE, the vector count of an
+         ACTIVE cell grows by at most one a cycle and at most 1,024 vectors
+         are present, the current tile's count is above the cell's next
+         vector index, prep takes and finishes the tile of a waiting turn
+         within the bounds of section 3.3, the drain frees only reserved
+         output beats
 =======  ======================================================================
 
 2.1 Scheduler Parts
@@ -373,14 +376,17 @@ induction step of the retire harness had not finished after two minutes.
      - unbounded
    * - A cell that stays eligible receives a job within B counted cycles,
        where every cycle is counted except those in which an engine holds
-       the selected job or a job or read handshake (section 3.3)
+       the selected job or a job or read handshake, and those of jobs of
+       other cells ahead of the round (section 3.3)
      - mzd_sched_dwrr
      - 2 and 3 cells, 1 and 2 engines, weights 1 to 4
      - k-induction (smtbmc bitwuzla)
      - unbounded (induction length 2)
-   * - A check that finds the context of its job still in prep ends the
-       turn, and the cell keeps its deficit, which stays at most
-       32 x weight + 31 (section 3.3)
+   * - A check that finds the context of its job still in prep keeps the
+       deficit, which stays at most 32 x weight + 31, and the turn waits for
+       the tile unless a job ahead of the round is due, which cuts the turn.
+       A cell has at most one such job per idle spell, after StartWait
+       backlogged cycles without a turn (section 3.3)
      - mzd_sched_dwrr
      - 2 and 3 cells, 1 and 2 engines, weights 1 to 4
      - k-induction (smtbmc bitwuzla)
@@ -573,108 +579,126 @@ each unit are listed below.
      - 24
    * - progress
      - cell 0 of three waits 40 counted cycles while both other cells receive
-       jobs, then its job is accepted (step 44, one engine). Cell 0 waits 20
-       counted cycles while the turn of another cell ends on a context in
-       prep, and both other cells receive jobs before cell 0 (step 27). A
-       cell whose turn ended on a context in prep with a deficit kept
-       dispatches a job in a later turn (step 12). A cut turn resumes ahead
-       of the round (step 7), and a job is issued after its turn waited for a
-       tile in prep (step 10).
+       jobs, then its job is accepted (step 45, one engine). Cell 0 waits
+       20 counted cycles while another cell issues a job after its turn
+       waited for a tile that prep had not taken (step 24). A job
+       ahead of the round is issued (step 11), a job ahead of the round
+       cuts a turn that waits for prep (step 6), the cut turn resumes
+       and issues a job (step 12), and cell 0 is served after waiting
+       10 counted cycles through a job ahead of the round of another cell
+       (step 14).
      - 50
 
 3.3 Progress
 ------------
 
 The progress harness (``dv/formal/progress/progress_formal.sv``) drives
-``mzd_sched_dwrr`` alone with two or three cells and one or two engines.
-Cell states, vector counts, ready tiles, the slot counts, tile meta, job FIFO
-room and every engine handshake are free within the assumptions of section
-2. A cell is eligible in a cycle when all of the following hold:
+``mzd_sched_dwrr`` alone with two or three cells and one or two engines, and
+sets StartWait to 4 cycles so that the proofs and covers reach jobs ahead of
+the round. Cell states, tile meta, job FIFO room and state, every engine
+handshake and the vectors of the ready and reserved tiles are free within the
+assumptions of section 2. A cell is eligible in a cycle when all of the
+following hold:
 
 * it is ACTIVE, its current tile is ready and its job FIFO has room,
 * at least 32 of its vectors are present and not issued (``vec_count_i``
-  minus the vectors dispatched),
+  minus the vectors dispatched), so it is backlogged,
 * the free part of its output ring holds a whole job, taken as the smaller
-  of the ring size and 96 beats,
-* it is a candidate for a turn (``candidate`` of ``mzd_sched_dwrr``), that
-  is its contexts hold its turn or prep can add nothing to it (scheduling
-  document, section 2.4).
+  of the ring size and 96 beats.
 
 The slot counts follow a prep model. Tiles in prep and the count still owed
 come from its takes, counts and finishes, and the current tile is ready while
-finished tiles are left. The model finishes a tile of a cell at least every
-6 cycles (PrepLatency) while the cell has tiles in prep, so a turn that
-waits for a tile prep has taken sees it within that time. The vectors of the
-ready and reserved tiles and the engine input ``engine_dry_i`` stay free.
+finished tiles are left. The model finishes the oldest tile of a cell within
+6 cycles (PrepLatency) of its take or of the finish of the tile before it.
+The harness also assumes that prep takes a tile of a cell within 3 cycles
+(TakeLatency) while the cell has neither a ready tile nor a tile in prep, has
+input and deficit left, and either has its ordinary or resumed turn in
+progress or had its last turn cut by a job ahead of the round. ``mzd_prep``
+takes such a tile when that cell is the only one that asks for vectors, or
+the first in its visit order, but later than the model does. A waiting turn
+therefore finds its tile ready within 9 cycles (ReadyMax). The vectors that
+``mzd_sched_dwrr`` asks of prep (``prep_want_o``) are not read by the model,
+and the harness leaves them unconnected.
 
 A cycle is held when an engine holds the issue, that is when the turn's
 selected job finds no engine with ``job_ready_i`` and a free job slot, when
 the idle state finds no such engine, or when a job or read handshake is
-pending. Every other cycle is counted, including the cycles of a turn that
-waits for a tile in prep. Each cell has a wait counter that counts the cycles
-not held while the cell stays eligible, and that clears when a job of the
-cell is accepted or the cell is no longer eligible. The property is that the
+pending. For each cell c, the cycles of jobs of other cells ahead of the
+round are not counted either: the idle cycle that chooses such a job, its
+turn, a check whose wait for prep it cuts, and the restart of the cut turn up
+to its next check. Every other cycle is counted, including the cycles of a
+turn that waits for prep. Each cell has a wait counter that counts these
+cycles while the cell stays eligible, and that clears when a job of the cell
+is accepted or the cell is no longer eligible. The property is that the
 counter of cell c never exceeds
 
-  B = 128 x (5 + PrepWait) x (sum over the other cells j of (w_j + 1)) + 11
+  B = 64 x (5 + PrepWait) x (sum over the other cells j of (w_j + 1)) + 11
 
-with PrepWait = 6, the three-cycle loops of load, size and check that a wait
-of 6 cycles can take. A job takes five counted cycles and at most one wait.
-A turn cut short by a context in prep keeps its deficit and resumes ahead of
-the round, so while c waits a cell j can issue the deficit it kept from an
-earlier turn and then the grant of its own turn, up to 2 x (32 w_j + 31)
-vectors. Each of those can bring the start and end of another cut turn, and
-at most three turns of j end without a job, so j costs at most
-4 x (5 + PrepWait) x (32 w_j + 32) counted cycles. The eleven cycles are
-those of c itself: a turn of its own that does not issue, or that loads its
-job once more after a wait, and its own issue. The harness also proves the
-rule itself (``a_prep_ends_turn`` and ``a_prep_keeps_deficit``): a check that
-finds the context not ready is followed by the idle state unless the turn
-waits for a tile that prep has taken, and when the cell is ACTIVE with
-vectors present its deficit is unchanged in the next cycle.
+with PrepWait = 9, the three-cycle loops of load, size and check that a wait
+of 9 cycles can take. A job takes five counted cycles and at most one wait,
+and every vector can be a job of its own. While c waits, a cell j can finish
+the turn it is in, or resume a turn that a job ahead of the round cut, and
+then take its next turn if the round reaches it before c, each of at most
+32 w_j + 31 vectors, so j costs at most 2 x (5 + PrepWait) x (32 w_j + 32)
+counted cycles. The eleven cycles are those of c itself: a turn of its own
+that does not issue, or that waits once for prep, and its own issue.
 
-If the engines never hold the issue for more than N - 1 cycles in a row, a
-cell waits at most N x (B + 1) cycles. A cell whose own context is in prep,
-or whose turn its contexts do not yet hold while prep can still add to it, is
-not eligible, so the time that prep takes to reach a tile it has not taken is
-outside the property. The table lists B for equal weights.
+The jobs ahead of the round are left out because they have no bound in
+counted cycles. Such a job comes before the round, and a cell that goes idle
+and starts again has one after every StartWait cycles of backlog. While the
+engines hold the issue, StartWait cycles pass without a counted cycle, so
+other cells can repeat such jobs and the turns they cut as often as they go
+idle. The harness proves instead that a cell has at most one job ahead of the
+round per idle spell, only after StartWait backlogged cycles without a turn
+(``a_early_once`` and ``a_early_waited``), and that it is a single job
+(``a_early_spent``). It also proves the rule of the waits: a check that finds
+the context not ready, with input present, keeps the deficit
+(``a_prep_keeps_deficit``), and a turn with deficit left goes back to its
+load (``a_prep_waits``) unless a job ahead of the round is due, which ends the
+turn and marks it cut (``a_prep_cut``).
+
+If the engines never hold the issue for more than N - 1 cycles in a row and
+no job ahead of the round of another cell comes in the wait, a cell waits at
+most N x (B + 1) cycles. A cell whose own context is in prep is not eligible,
+so the wait for its own first tile is outside the property. The table lists
+B for equal weights.
 
 =========  ================  ================
 Cells      All weights 1     All weights 4
 =========  ================  ================
-2          2,827 cycles      7,051 cycles
-3          5,643 cycles      14,091 cycles
-8          8,971 cycles      22,411 cycles
+2          1,803 cycles      4,491 cycles
+3          3,595 cycles      8,971 cycles
+8          4,491 cycles      11,211 cycles
 =========  ================  ================
 
 The figures for two cells are proved, and those for three cells are the
 bound of proofs that do not finish within the time limit (section 4). The
-row for eight cells is the bound that the checker applies in ``unit:sched``, where
-the property is checked in simulation only. The unit's prep model has no
-latency bound, so the checker counts the loads of a turn after a wait for
-prep as held, with the bound 640 x (sum of w_j + 1) + 11. The bound is for
-one-vector jobs, which tiles of one vector or output rings of three beats
-produce. It has not been shown to be reached.
+row for eight cells is the bound that the checker applies in ``unit:sched``,
+where the property is checked in simulation only. The unit's prep model has
+no latency bound, so the checker counts the loads of a turn after a wait for
+prep as held, with the bound 320 x (sum of w_j + 1) + 11, which is B with
+PrepWait = 0. It leaves out the same cycles of jobs ahead of the round. The
+bound is for one-vector jobs, which tiles of one vector or output rings of
+three beats produce. It has not been shown to be reached.
 
 The proof is a k-induction of length 2. It proves, along with the
 properties, invariants that the harness asserts: for each eligible cell the
 wait counter plus a remaining count stays within B, where the remaining count
-gives each other cell a budget for the deficit it kept from a cut turn and
-for the grant of its turn if the round reaches it first; the harness's counts
-of dispatched vectors and reserved output beats equal those of
-``mzd_sched_dwrr``; every deficit is at most 32 w + 31; the round arbiter's
-mask follows the round pointer, which resumed turns do not move; and the
-prep model, the loaded state and the age of a wait agree with the DUT.
-Without the latency assumption, or with a prep wait that ignores the tiles in
-prep, ``progress/prove_c2`` fails.
+gives each other cell a budget for the rest of its turn or the deficit of a
+cut turn, with the loops until prep's tile is ready, and for the grant of its
+next turn if the round reaches it first; the harness's counts of dispatched
+vectors and reserved output beats equal those of ``mzd_sched_dwrr``; every
+deficit is at most 32 w + 31; the round arbiter's mask follows the round
+pointer, which jobs ahead of the round and resumed turns do not move; and the
+prep model, the take age, the loaded state and the backlog age of jobs ahead
+of the round agree with the DUT. Without the take assumption, or with half
+the bound, ``progress/prove_c2`` fails its induction step.
 
 Weights are fixed for a run, so a weight change during a wait is not covered.
 More than two engines, cells with fewer than 32 vectors present (short jobs
 of a stalled cell) and the rest of ``mzd_sched`` (prep, slots, retirement,
 context streams) are outside the proof, and ``sched_slots/prove`` states what
-the slots part guarantees about the counts. The vectors that
-``mzd_sched_dwrr`` asks of prep (``prep_want_o``), which the turns do not
-read, are outside the proof, and the harness leaves them unconnected.
+the slots part guarantees about the counts.
 
 3.4 Ingress Lemmas
 ------------------
@@ -974,18 +998,22 @@ that a change of the RTL inside a unit can break.
        of ``mzd_ingress``
      - ingress checker
    * - ``turn_state_q`` (and the order of ``turn_state_e``), ``turn_cell_q``,
-       ``deficit_q``, ``vec_count_q``, ``dispatched_q``, ``next_index_q``,
-       ``out_used_q``, ``candidate``, ``candidate_valid``, ``candidate_pick``,
+       ``turn_early_q``, ``deficit_q``, ``start_deficit``, ``cut_q``,
+       ``fresh_q``, ``age_q``, ``present``, ``backlogged``, ``vec_count_q``,
+       ``dispatched_q``, ``next_index_q``, ``out_used_q``, ``early_valid``,
+       ``early_pick``, ``resume_valid``, ``resume_pick``, ``round_cell_q``,
        ``eligible``, ``job_pend_q``, ``rd_pend_q``, ``issue_engine_q``,
-       ``size_q``, ``load_ready_q``, ``load_deficit_q``, ``load_present_q``,
-       ``load_index_q``, ``load_meta_q``, ``load_cfg_q``, ``commit`` and
-       ``u_turn_rr.mask_q`` of ``u_dut``
+       ``size_q``, ``present_zero_q``, ``load_ready_q``, ``load_deficit_q``,
+       ``load_present_q``, ``load_index_q``, ``load_meta_q``, ``load_cfg_q``,
+       ``commit`` and ``u_turn_rr.mask_q`` of ``u_dut``
      - progress harness
    * - ``state_q``, ``cell_reset``, ``cur_ready``, ``jobs_full``,
        ``ref_space``, ``queue_space``, ``dispatch_valid``, ``dispatch_cell``
        and ``dispatch_rec`` of ``mzd_sched``, and ``turn_state_q`` (and the
-       order of ``turn_state_e``), ``turn_cell_q``, ``deficit_q``,
-       ``candidate``, ``load_ready_q`` and ``load_present_q`` of ``u_dwrr``
+       order of ``turn_state_e``), ``turn_cell_q``, ``turn_early_q``,
+       ``deficit_q``, ``backlogged``, ``load_ready_q``, ``load_present_q``,
+       ``prep_wait``, ``early_valid``, ``early_pick``, ``resume_valid`` and
+       ``resume_pick`` of ``u_dwrr``
      - progress checker
    * - ``head_q``, ``tail_q``, ``count_q``, ``unreleased_q``, ``read_done_q``,
        ``rec_done_q``, ``released_q``, ``release_beats_q`` and ``rec_beats_q``
