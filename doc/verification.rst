@@ -671,8 +671,10 @@ Cells      All weights 1     All weights 4
 8          4,491 cycles      11,211 cycles
 =========  ================  ================
 
-The figures for two cells are proved, and those for three cells are the
-bound of proofs that do not finish within the time limit (section 4). The
+The figures for two cells are proved within the time limit of
+``run_formal.sh``. The three-cell proofs do not finish within it (section 4),
+and without it ``progress/prove_c3`` and ``progress/prove_c3_e2`` were proved
+by k-induction of length 2 in 3,931 s and 4,551 s, run side by side. The
 row for eight cells is the bound that the checker applies in ``unit:sched``,
 where the property is checked in simulation only. The unit's prep model has
 no latency bound, so the checker counts the loads of a turn after a wait for

@@ -925,7 +925,7 @@ yet built or a weakness that a test or a reading found.
 - The drain of mzd_llr takes the scheduler's flush pulse unregistered, only to cancel a record that it selected in the cycle of the scheduler's check, and registered one cycle later for everything else. This relies on the pulse following the check by exactly one cycle. A register added on that path would let a record be cut again, which the assertions `a_flush_idle` of mzd_llr and `a_port_record` of mzd_llr_drain would report in simulation.
 - The readies AWREADY, WREADY and ARREADY of mzd_csr are low while the response of their channel is valid, including the cycle in which it transfers, so each channel of the detector's register port takes one access every three cycles with its responses taken at once. The readies of mzd_ldpc_csr are low while a response is held, and a write address or data beat that arrives alone is held, so its port takes one access every two cycles per channel.
 - The formal proofs of `doc/verification.rst` run at two or three cells. The whole-unit scheduler proof stays bounded at 17 and 20 cycles; its commit, context and slot properties are proved without a bound on the scheduler's parts (retire, stream, slots and the links between them), whose assumptions on one another form a circle that is argued in the document and not checked by a tool. The drain proof shows that no record is skipped, repeated or cut, but not that every committed record is sent in the end. The harnesses read internal signals (section 5 of the document), so renaming one breaks them.
-- The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) leaves out the cycles in which no engine can take the next job or a job or read handshake is pending, and the cycles of jobs of other cells ahead of the round with the restart of the turns they cut, because cells that go idle and start again can repeat such jobs while the engines hold the issue. It counts every other cycle. It assumes a prep model that takes the tile of a waiting turn within 3 cycles and finishes it within 6, so the waits of a turn for prep are bounded by that model, not by mzd_prep. It is proved at two cells with weights fixed for the run. The three-cell tasks `progress/prove_c3` and `progress/prove_c3_e2` reach the 900 s limit of `make formal` undecided and are listed in `dv/known_failures.txt`. A cell whose own context is in prep is not eligible, so the bound says nothing about how long prep takes to reach the first tile of that cell.
+- The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) leaves out the cycles in which no engine can take the next job or a job or read handshake is pending, and the cycles of jobs of other cells ahead of the round with the restart of the turns they cut, because cells that go idle and start again can repeat such jobs while the engines hold the issue. It counts every other cycle. It assumes a prep model that takes the tile of a waiting turn within 3 cycles and finishes it within 6, so the waits of a turn for prep are bounded by that model, not by mzd_prep. It is proved at two cells with weights fixed for the run. The three-cell tasks `progress/prove_c3` and `progress/prove_c3_e2` reach the 900 s limit of `make formal` undecided and are listed in `dv/known_failures.txt`; without the limit they were proved in 3,931 s and 4,551 s. A cell whose own context is in prep is not eligible, so the bound says nothing about how long prep takes to reach the first tile of that cell.
 - The weighted shares hold while prep can supply every cell at its share with the engines busy, or while prep bounds every cell alike. When prep bounds one cell and not the others, a turn never waits for a tile that prep has not taken while another cell could be served, so the other cells take the engines beyond their shares. `top:fairness_paced_mixed_prep` (tiles of 8, 40, 57 and 200 vectors on cells 0 to 3) fails and is listed in `dv/known_failures.txt`: cell 0 at weight 4 would need seven eighths of prep and gets 1,344 records of 4,096 in its worst window, while cells 1 to 3 reach 3,304, 1,760 and 2,048 ("Input and Scheduling", section 2.8, review R20).
 - `unit:sched/run-fairness-mixed` (tiles of 48, 20, 100 and 24 vectors, counted in issue order) fails and is listed in `dv/known_failures.txt`. Its first 12 windows of 8,192 issued vectors hold 1,056 vectors of cell 3 on every seed, because cells 2 and 3 take their second grants while prep still works on the first tiles of cells 0 and 1, ahead of the first job of cell 3 that starts the windows. Every later window holds the shares, and `top:fairness_paced_mixed` meets the limit at the output on both its seeds, so the start-up order depends on the timing of prep.
 - A turn that started on its held vectors waits for a tile that prep has taken unless an engine has read all its input while another cell could be served, and a turn whose first tile is still in prep starts only while every engine has input left ("Input and Scheduling", section 2.4). `sched_ctx_isolation` of `make test-unit-sched` (engines at 2 cycles per vector, one tile size per cell from 1 to 41 vectors, prep the bottleneck) shows 772 engine cycles without a job in 2 x 30,000, against 595 before tiles were counted in vectors. (review R18)
