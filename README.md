@@ -926,7 +926,7 @@ yet built or a weakness that a test or a reading found.
 - A cell that waits 2,560 cycles for its first turn after an idle spell gets one job ahead of the round, outside its deficit, so the windows of 8,192 records that contain it can hold one job more or less of that cell. The fairness tests of `make test` meet the limit in every window. The start latency bound of "Input and Scheduling" 2.9 meets the 4,096-cycle target only at the reset weights (4,220 cycles with every weight at 4).
 - The readies AWREADY, WREADY and ARREADY of mzd_csr are low while the response of their channel is valid, including the cycle in which it transfers, so each channel of the detector's register port takes one access every three cycles with its responses taken at once. The readies of mzd_ldpc_csr are low while a response is held, and a write address or data beat that arrives alone is held, so its port takes one access every two cycles per channel.
 - The formal proofs of `doc/verification.rst` run at two or three cells. The whole-unit scheduler proof stays bounded at 17 and 20 cycles; its commit, context and slot properties are proved without a bound on the scheduler's parts (retire, stream, slots and the links between them), whose assumptions on one another form a circle that is argued in the document and not checked by a tool. The drain proof shows that no record is skipped, repeated or cut, but not that every committed record is sent in the end. The harnesses read internal signals (section 5 of the document), so renaming one breaks them.
-- The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) leaves out the cycles in which no engine can take the next job or a job or read handshake is pending, and the cycles of jobs of other cells ahead of the round with the restart of the turns they cut, because cells that go idle and start again can repeat such jobs while the engines hold the issue. It counts every other cycle. It assumes a prep model that takes the tile of a waiting turn within 3 cycles and finishes it within 6, so the waits of a turn for prep are bounded by that model, not by mzd_prep. It is proved at two cells with weights fixed for the run. The three-cell tasks `progress/prove_c3` and `progress/prove_c3_e2` reach the 900 s limit of `make formal` undecided and are listed in `dv/known_failures.txt`. A cell whose own context is in prep is not eligible, so the bound says nothing about how long prep takes to reach the first tile of that cell.
+- The progress bound of the scheduler (section 3.3 of `doc/verification.rst`) leaves out the cycles in which no engine can take the next job or a job or read handshake is pending, and the cycles of jobs of other cells ahead of the round with the restart of the turns they cut, because cells that go idle and start again can repeat such jobs while the engines hold the issue. It counts every other cycle. It assumes a prep model that takes the tile of a waiting turn within 3 cycles and finishes it within 6, so the waits of a turn for prep are bounded by that model, not by mzd_prep. It is proved at two cells with weights fixed for the run. The three-cell tasks `progress/prove_c3` and `progress/prove_c3_e2` reach the 900 s limit of `make formal` undecided and are listed in `dv/known_failures.txt`; without the limit they were proved in 3,931 s and 4,551 s. A cell whose own context is in prep is not eligible, so the bound says nothing about how long prep takes to reach the first tile of that cell.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
