@@ -306,7 +306,6 @@ Count                 Value
 ``tiles_reserved``    slots that are reserved
 ``vectors_reserved``  sum of the tile counts of the reserved slots whose count
                       has arrived, 0 to 1,024
-``count_pending``     a reserved slot whose count has not arrived yet
 ====================  ============================================================
 
 2.3 Job Sizing
