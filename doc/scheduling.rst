@@ -378,8 +378,9 @@ The deficit follows the rules below.
   a backlogged cell receives exactly 32 x weight vectors per grant.
 * When the context of the cell's current tile is not ready, the turn waits
   for it and loads the job again every three cycles, whether or not prep has
-  taken the tile yet. Prep is asked for the rest of a started grant first, so
-  the wait lasts at most the prep time of the tiles of that grant.
+  taken the tile yet. Prep is asked for the rest of a started grant ahead of
+  every next grant, so the wait lasts at most the prep time of the tiles of
+  that grant and of the first tiles of starting cells.
 * A turn that waits for prep while a starting cell is due for its early turn
   ends at its next check, keeps its deficit and counts as cut short. It
   resumes ahead of the ordinary turns as soon as the early turn ends, and
