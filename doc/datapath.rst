@@ -297,7 +297,7 @@ Front stage (9 beats, Gram matrix, handoff)        about 82
 Back stage (scaling, 98-cycle program, 8 words)    about 111
 =================================================  ===========
 
-Cells are chosen in visits sized by the DWRR grants. The scheduler gives for every cell the number of vectors it wants (``want_i``), which is the first tile of a cell that starts after an idle spell, the rest of the cell's current grant that its slots do not yet hold or, once they do, its next grant ("Input and Scheduling", section 2.4). A visit starts at the next cell after the last one visited, in cell order, that has a header, a free slot and a count above zero. It takes tiles until their vectors cover that count, subtracting the count of each tile when its first header beat arrives. It ends early when the cell's count drops to zero, or when its cell has no header or free slot while prep is idle. A cell whose slots are all reserved or ready is skipped, so it never blocks another cell's header. This fills the contexts grant by grant in the order in which the DWRR turns use them, which keeps the turns whole while prep is the bottleneck. The choice is registered, so a take follows the header, slot and want flags of the cycle before and is dropped if the cell has lost its header or slot since. A taken cell is not chosen again until two cycles after its last header beat, when its header count has dropped. The ports of the choice are listed in the following table.
+Cells are chosen in visits sized by the DWRR grants. The scheduler gives for every cell the number of vectors it wants (``want_i``), which is the rest of the cell's current grant that its slots do not yet hold or, once they do, its next grant. While a cell that starts after an idle spell holds no tile, only such cells have a count above zero ("Input and Scheduling", section 2.4). A visit starts at the next cell after the last one visited, in cell order, that has a header, a free slot and a count above zero. It takes tiles until their vectors cover that count, subtracting the count of each tile when its first header beat arrives. It ends early when the cell's count drops to zero, or when its cell has no header or free slot while prep is idle. A cell whose slots are all reserved or ready is skipped, so it never blocks another cell's header. This fills the contexts grant by grant in the order in which the DWRR turns use them, which keeps the turns whole while prep is the bottleneck. The choice is registered, so a take follows the header, slot and want flags of the cycle before and is dropped if the cell has lost its header or slot since. A taken cell is not chosen again until two cycles after its last header beat, when its header count has dropped. The ports of the choice are listed in the following table.
 
 =========================  =====  ===========================================================
 Port                       Dir    Meaning
