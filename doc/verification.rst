@@ -768,8 +768,8 @@ the task is listed in ``dv/known_failures.txt``. A task whose options say
 is reached. Each result is printed with the task's mode and, for a bounded
 check, its depth.
 
-The table gives the last ``make formal`` on the RTL of this release, run on
-its own with ``MZD_JOBS`` of 6. Of the 25 tasks of the detector, 23 passed and
+The table gives the ``make formal`` stage of the last whole ``.ci/run`` on
+the RTL of this release, on six cores. Of the 25 tasks of the detector, 23 passed and
 the two three-cell progress proofs reached the limit of 900 s of
 ``run_formal.sh`` undecided, so they fail. They are listed in
 ``dv/known_failures.txt``. Times are in wall-clock seconds.
@@ -778,39 +778,35 @@ the two three-cell progress proofs reached the limit of 900 s of
 Task                          Result      Time (s)
 ============================  ==========  ========
 ``fifo/prove_d3``             PASS        1
-``fifo/prove_d4``             PASS        3
-``ingress/prove``             PASS        20
-``ingress/cover``             PASS        9
-``ingress/sender``            PASS        20
-``llr/prove``                 PASS        48
-``llr/cover``                 PASS        56
-``llr/cover_wrap``            PASS        58
-``sched/bmc_e1``              PASS        21
-``sched/bmc_reenable``        PASS        50
+``fifo/prove_d4``             PASS        2
+``ingress/prove``             PASS        17
+``ingress/cover``             PASS        7
+``ingress/sender``            PASS        15
+``llr/prove``                 PASS        42
+``llr/cover``                 PASS        48
+``llr/cover_wrap``            PASS        61
+``sched/bmc_e1``              PASS        15
+``sched/bmc_reenable``        PASS        47
 ``sched/cover_e1``            PASS        28
-``sched_retire/prove``        PASS        44
-``sched_retire/cover``        PASS        9
-``sched_stream/prove``        PASS        11
+``sched_retire/prove``        PASS        41
+``sched_retire/cover``        PASS        10
+``sched_stream/prove``        PASS        10
 ``sched_stream/cover``        PASS        9
-``sched_stream/cover_ended``  PASS        7
+``sched_stream/cover_ended``  PASS        6
 ``sched_slots/prove``         PASS        2
-``sched_slots/cover``         PASS        2
-``sched_links/prove``         PASS        23
-``sched_links/cover``         PASS        10
-``progress/prove_c2``         PASS        13
+``sched_slots/cover``         PASS        1
+``sched_links/prove``         PASS        16
+``sched_links/cover``         PASS        8
+``progress/prove_c2``         PASS        21
 ``progress/prove_c3``         time-out    900
-``progress/prove_c2_e2``      PASS        15
+``progress/prove_c2_e2``      PASS        19
 ``progress/prove_c3_e2``      time-out    900
-``progress/cover_c3``         PASS        59
+``progress/cover_c3``         PASS        139
 ============================  ==========  ========
 
 The three-cell proofs hold the same properties as the two-cell ones, and
-``progress/cover_c3`` reaches every cover at three cells. On the RTL before
-a waiting turn ended at a zero deficit and before the engine input of the
-waits, ``progress/prove_c3`` was proved by k-induction of length 1 in
-6,131 s without the time limit, and in 884 s with every weight fixed at 1.
-``progress/prove_c3_e2`` did not finish there either. Neither was run without
-the limit on the RTL of this release.
+``progress/cover_c3`` reaches every cover at three cells. Without the time
+limit both were proved on this RTL (section 3.3).
 
 ``sched/bmc_reenable`` is the scheduler proof at a depth of 20 cycles. No
 scheduler task limits how soon a cell is enabled after ``cell_clear_o``. The

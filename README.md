@@ -145,11 +145,11 @@ idle causes are defined in "Input and Scheduling", sections 2.8 and 2.10.
 | Prep interval | Nr 16, Nt 4 | 111.0 cycles per tile | 128 | `make test-unit-prep` |
 | Register port outputs between clock edges | every test of `unit:csr`, request inputs changed after the edge or at the falling edge, among them 16 writes and 16 reads with responses held 4 to 16 cycles and 150 of each with random gaps and holds of up to 12 cycles | no output moved in 12,663 cycles | none ("External Interface", section 10.2) | `make test-unit-csr` |
 | Register accesses back to back | one channel at a time, responses taken at once, 60 cycles | 20 writes, 20 reads | one every three cycles per channel | `make test-unit-csr` |
-| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,077 of 2,119 points) | 90 % | `make coverage` |
-| Branch coverage of `rtl/` | the same data | 98.7 % (1,435 of 1,454 points) | 90 % | `make coverage` |
+| Line coverage of `rtl/` | Verilator line points (one per statement block), every test of `make test COVERAGE=1` that passes | 98.0 % (2,076 of 2,118 points) | 90 % | `make coverage` |
+| Branch coverage of `rtl/` | the same data | 98.7 % (1,445 of 1,464 points) | 90 % | `make coverage` |
 | Cover points of `dv/tb/tb_cover.sv` | the same data | 55 of 55 hit | every point hit | `make coverage` |
 | Cover points of `dv/unit/ldpc_top/tb_ldpc_cover.sv` | the same data, from `unit:ldpc_top` and `unit:ldpc_accuracy` | 52 of 52 hit | every point hit | `make coverage` |
-| Formal tasks | proofs and covers of "Formal Proofs" | 33 of 35 passed, 23 of the detector and 10 of the LDPC decoder, `ldpc_progress/reach` by failing as it must; `progress/prove_c3` and `progress/prove_c3_e2` undecided at the 900 s limit, listed known failures (990 s in the last whole `.ci/run`, six cores) | every task passes | `make formal` |
+| Formal tasks | proofs and covers of "Formal Proofs" | 33 of 35 passed, 23 of the detector and 10 of the LDPC decoder, `ldpc_progress/reach` by failing as it must; `progress/prove_c3` and `progress/prove_c3_e2` undecided at the 900 s limit, listed known failures (963 s in the last whole `.ci/run`, six cores), both proved without the limit in 3,931 s and 4,551 s | every task passes | `make formal` |
 | Mutants | one-line faults of `dv/mutants/mutants.tsv`, 33 of the detector and 30 of the LDPC decoder | 61 killed, m59 proved equivalent by eqy (`dv/mutants/m59.eqy`) and m57 waived (`dv/mutants/waivers.tsv`, see Known Issues), in the last whole `.ci/run` | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 
 The SNR is Es/N0 per receive antenna, `1/(2 sigma^2)`, on i.i.d. Rayleigh
@@ -158,8 +158,7 @@ would flag PIVOT at the reset pivot floor is redrawn ("Manzini-MIMO Detector:
 Datapath", section 2.4).
 
 The coverage data comes from every test of `make test COVERAGE=1` except
-the known failures `unit:order/run-printed`, `unit:sched/run-fairness-mixed`
-and `top:fairness_paced_mixed_prep`, which write no data, in the last whole
+the known failure `unit:order/run-printed`, which writes no data, in the last whole
 `.ci/run` on six cores (see Continuous Integration Time). The table
 gives the figures of `make coverage` per unit. `mzd_engine` holds no statement
 block of its own, and the one of `mzd_top` belongs to its reset-window
@@ -175,33 +174,29 @@ assertion.
 | mzd_llr | 88 of 88, 100.0 % | 119 of 120, 99.2 % |
 | mzd_order | 122 of 122, 100.0 % | 218 of 218, 100.0 % |
 | mzd_prep | 314 of 320, 98.1 % | 195 of 200, 97.5 % |
-| mzd_sched | 96 of 98, 98.0 % | 168 of 168, 100.0 % |
+| mzd_sched | 95 of 97, 97.9 % | 178 of 178, 100.0 % |
 | mzd_top | 2 of 2, 100.0 % | none |
 | mzd_tree | 113 of 113, 100.0 % | 132 of 136, 97.1 % |
-| Total | 2,049 of 2,091, 98.0 % | 1,405 of 1,424, 98.7 % |
+| Total | 2,076 of 2,118, 98.0 % | 1,445 of 1,464, 98.7 % |
 
 ### Continuous Integration Time
 
 The table gives the time of each stage of `.ci/run` on a clean clone with an
-empty HOME, limited with `taskset` to two cores (0 and 1, so that `nproc`
-reports 2) or to six (2 to 7), as printed by `.ci/run`. The two-core run read
-the tree before `run_formal.sh` counted a listed time-out as a known failure,
-so its formal stage failed on the two undecided three-cell progress proofs
-and nothing else. The six-core run read this tree. The two runs shared the
-machine for their first hour. The columns of the previous tree are of the
-runs before the register readies, the records in dispatch order and the turn
-rules in vectors, and before the fairness tests with tiles of 16 and mixed
-sizes. Eight cores were not measured alone.
+empty HOME, limited with `taskset` to six cores (2 to 7), as printed by
+`.ci/run`, for this tree and the tree before the scheduler's turns waited for
+prep. The six-core run of this tree shared the machine with nothing of
+weight. Two cores were measured only on the tree before, and eight cores not
+alone.
 
-| Stage | This tree, 2 cores | This tree, 6 cores | Previous tree, 2 cores | Previous tree, 6 cores |
-|---|---|---|---|---|
-| `make lint` | 78 s | 59 s | 60 s | 45 s |
-| `make test COVERAGE=1` | 4,080 s, 54 passed and 3 known failures | 1,932 s, the same | 2,579 s, 49 passed and 2 known failures | 1,175 s, the same |
-| `make elab` | 292 s, beside the tests | 207 s, beside the tests | 253 s, beside the tests | 178 s, beside the tests |
-| `make coverage` | 1 s | 2 s | 1 s | 1 s |
-| `make formal` | 1,515 s, 33 of 35, two undecided at 900 s | 990 s, 33 of 35 and 2 known failures (undecided at 900 s) | 457 s, 35 of 35 | 204 s, 35 of 35 |
-| `make mutants` | 1,021 s, 61 killed, 1 equivalent, 1 waived | 546 s, the same | 705 s, 61 killed, 1 equivalent, 1 waived | 354 s, the same |
-| Whole run | 6,700 s (112 min) | 3,533 s (59 min) | 3,802 s (63 min) | 1,779 s (30 min) |
+| Stage | This tree, 6 cores | Previous tree, 2 cores | Previous tree, 6 cores |
+|---|---|---|---|
+| `make lint` | 43 s | 78 s | 59 s |
+| `make test COVERAGE=1` | 1,667 s, 59 passed and 1 known failure | 4,080 s, 54 passed and 3 known failures | 1,932 s, the same |
+| `make elab` | 190 s, beside the tests | 292 s, beside the tests | 207 s, beside the tests |
+| `make coverage` | 1 s | 1 s | 2 s |
+| `make formal` | 963 s, 33 of 35 and 2 known failures (undecided at 900 s) | 1,515 s, 33 of 35, two undecided at 900 s | 990 s, 33 of 35 and 2 known failures |
+| `make mutants` | 444 s, 61 killed, 1 equivalent, 1 waived | 1,021 s, 61 killed, 1 equivalent, 1 waived | 546 s, the same |
+| Whole run | 3,118 s (52 min) | 6,700 s (112 min) | 3,533 s (59 min) |
 
 The check pass of Yosys copies a
 cell's whole port for every bit edge, so the detector's buffers and
@@ -218,11 +213,10 @@ object from that cache, and the top-level tests start as soon as their build
 ends. The copy of a killed mutant is removed after its run, because the
 copies of the whole table would take about 13 GB.
 
-In the two-core run of the previous tree the LDPC decoder's tests took 2,339 s of
-the 5,124 s of job time in the tally (`system:loop` 630 s,
-`unit:ldpc_accuracy` 473 s, `unit:ldpc_random` 353 s, `unit:ldpc_top` 302 s,
-`unit:ldpc_core` 268 s, `unit:ldpc_decode` 242 s, the rest under a minute).
-In the six-core run they took 1,573 s of 3,464 s of job time.
+In the six-core run of this tree the LDPC decoder's tests took 1,746 s of job
+time (`system:loop` 402 s, `unit:ldpc_top` 299 s, `unit:ldpc_accuracy` 298 s,
+`unit:ldpc_random` 292 s, `unit:ldpc_decode` 210 s, `unit:ldpc_core` 185 s,
+the rest under a minute).
 
 ## Synthesis
 
@@ -893,7 +887,7 @@ figure.
 | The design closes on ASAP7 at 320 MHz on one clock (requirement 4) | Default build not laid out. `make synth` in parts: 3,549,340 cells, worst slack 497.4 ps before placement. Closed at both corners on the current SDC: mzd_csr, mzd_sched and mzd_ingress at full size, mzd_llr in its reduced build (1 cell, K_MAX 4, 1 engine), and the blocks mzd_order_rank, mzd_prep_recip, mzd_chol_rsqrt_build and mzd_tree_lanes at level 0 | `make synth`, `make pnr` |
 | The worked example of the reference document reproduced from its printed H and y | The printed MMSE outputs and the order 3, 1, 2, 4 are reproduced only with two signs of the printed inputs inverted, and `unit:order/run-printed` fails | `make test-unit-order` |
 | Gate-level simulation of the released RTL | Not run on the 1.0 RTL. The last netlist of the `1_4_4_1` build, from earlier RTL, passed `smoke_qpsk_short` (28 records) | `make gatesim` |
-| `.ci/run` within half an hour | 3,533 s (59 min) on six cores, all stages passed; 6,700 s (112 min) on two, where only the formal stage failed, on the two undecided proofs that the tree before the last change of `run_formal.sh` did not yet count as known failures | `.ci/run` |
+| `.ci/run` within half an hour | 3,118 s (52 min) on six cores, all stages passed; two cores not measured on this tree (6,700 s, 112 min, on the tree before) | `.ci/run` |
 
 ## Known Issues
 
@@ -930,7 +924,7 @@ yet built or a weakness that a test or a reading found.
 - The 112-beat output rings of cells 2 and 3 in the stall-cost part of `top:fairness` hold 56 records, fewer than two 32-vector jobs, so such a cell can find the records of its previous job still reserved, keep its deficit and lose a turn. The longer input of that part keeps every cell backlogged past the rate window, so the rate figures no longer show this, but the ring sizing of `doc/scheduling.rst` section 2.8 (one turn's records) does not keep every turn whole.
 - Almost no 256-QAM vector clears the ordering margin of the stimulus writer, so the 256-QAM tiles of the top-level cases use REUSE_ORDER, except in `top:order_256qam`. That test accepts any order within the ordering tolerance. The block returned the model's stable order for all 273 vectors, including the 107 with more than one allowed order, so a record carrying another allowed order has not been seen at the top level.
 - Jobs of about five vectors or fewer leave bubbles in an engine, because a context stream takes about 50 cycles and an order slot frees 20 cycles after its last vector. Such jobs still occur at the end of tiles whose count is not a multiple of 32, under an output ring of fewer than 32 records, and when a stalled cell with no release pending issues the vectors it has.
-- `.ci/run` took 112 min on two cores and 59 min on six (see Continuous Integration Time), over the 100 minutes aimed at for two cores and the half hour aimed at for six or more, within the 180 minutes that CI allows. The test stage grew with the fairness tests of tiles of 16 and of mixed sizes (about 300, 120 and 120 s of job time on six cores, the last a known failure), and the formal stage waits 900 s for each of the two undecided three-cell progress proofs. Eight cores were not measured alone. The LDPC decoder's tests took 1,573 s of job time in the six-core run of the previous tree, and with its proofs and mutants its share is above the 10 minutes aimed at. Most of it is `system:loop`, `unit:ldpc_accuracy` and `unit:ldpc_random`.
+- `.ci/run` took 52 min on six cores on this tree (see Continuous Integration Time), over the half hour aimed at for six or more. Two cores were not measured on this tree; the tree before took 112 min there, over the 100 minutes aimed at and within the 180 minutes that CI allows, and this tree adds about 80 s of job time in new tests, while `unit:sched/run-fairness-mixed` and `top:fairness_paced_mixed_prep` now finish as passes. The formal stage waits 900 s for each of the two undecided three-cell progress proofs. The LDPC decoder's tests, proofs and mutants take more than the 10 minutes aimed at for them, most of it `system:loop`, `unit:ldpc_accuracy` and `unit:ldpc_random`.
 - No test sends whole packets against the credit count of mzd_ingress while the ring fills. `sched_job_size` of `make test-unit-sched` takes the input stall flag from its own model, and the ingress and top-level sources send beats on credit, so the ingress stall flag of a nearly full ring is checked only with no room left (review R2).
 - No run measures the block's rate at K = 32 with 256-QAM. `make test-unit-tree` (`rate_k32_256qam`) checks the tree interval of 32 cycles per vector for that case, taking its limit from the RTL's own interval function, and the corner test of K = 32 runs 64-QAM only (review R12).
 - The reciprocal steps of `mzd_prep_solve` read the result of `mzd_prep_recip` a fixed number of cycles after they start it, with no handshake and no assertion on that latency, so a change of the reciprocal's pipeline depth would corrupt the MMSE matrix without a direct error. `make test-unit-prep` would show it as an accuracy failure.
